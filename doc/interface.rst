@@ -1,0 +1,680 @@
+Bracciano-AFD interface specification
+=====================================
+
+Bracciano-AFD is an approximate-fair-drop admission engine for one FIFO egress
+port. For every packet descriptor it looks up the packet's flow in a table of
+16,384 flows, counts the flow's bytes over a jumping window, and admits or
+drops the packet by the V-WFQ rule ("A Buffer Management Mechanism for
+Achieving Approximately Fair Bandwidth Allocation in High-Speed Networks",
+section 2.2): a flow whose measured rate R_i exceeds its allotment AR_i is
+dropped with probability (R_i - AR_i) / R_i. The fair share AR of each of the
+eight traffic classes follows the averaged depth of that class's queue.
+
+This document specifies everything that can be observed at the ports and
+registers. It is written so that a transaction-level model can predict every
+verdict bit exactly from the port activity. Internal structure is described
+only where it fixes an observable rule.
+
+The block runs on one clock, ``clk``, at 384 MHz. All inputs are sampled and
+all outputs change on the rising edge. In this document "cycle t" is the clock
+period that begins with rising edge t; a signal "in cycle t" is its value
+sampled at the end of that cycle, and a register "written in cycle t" holds its
+new value from cycle t+1.
+
+Parameters
+----------
+
+======== ======= ==============================================================
+Name     Default Meaning
+======== ======= ==============================================================
+EPOCH_W  12      Width of the window epoch. Reduced only in test builds
+                 (minimum 6) to bring the epoch horizon within reach of
+                 simulation. Every rule below is written for any EPOCH_W.
+======== ======= ==============================================================
+
+Ports
+-----
+
+============= === ====== =======================================================
+Signal        Dir Width  Description
+============= === ====== =======================================================
+clk           in  1      Clock
+rst_n         in  1      Asynchronous reset, active low
+desc_valid    in  1      Descriptor offered
+desc_ready    out 1      Descriptor can be accepted
+desc_sig      in  64     Flow signature
+desc_class    in  3      Traffic class
+desc_len      in  14     Packet length in bytes
+vrd_valid     out 1      Verdict offered
+vrd_ready     in  1      Verdict can be taken
+vrd_admit     out 1      1 admit, 0 drop
+vrd_shared    out 1      Flow was charged to its class's shared entry
+vrd_flow      out 14     Flow index, or the class when vrd_shared is 1
+vrd_class     out 3      Class of the descriptor
+vrd_gen       out 8      Configuration generation used for the verdict
+q_depth       in  192    Queue depth of class c in bytes at bits 24c+23:24c
+apb_psel      in  1      APB4 select
+apb_penable   in  1      APB4 enable
+apb_pwrite    in  1      APB4 write
+apb_paddr     in  12     APB4 byte address
+apb_pwdata    in  32     APB4 write data
+apb_pstrb     in  4      APB4 write strobes
+apb_pprot     in  3      APB4 protection, ignored
+apb_prdata    out 32     APB4 read data
+apb_pready    out 1      APB4 ready
+apb_pslverr   out 1      APB4 error
+============= === ====== =======================================================
+
+Every output is driven from a flop, and every output has a defined value from
+the first cycle of reset.
+
+Descriptor stream
+~~~~~~~~~~~~~~~~~
+
+A descriptor is accepted in cycle t when ``desc_valid`` and ``desc_ready`` are
+both high in cycle t. The block places no rule on ``desc_valid`` or the payload
+between acceptances. Every field value is legal. A length of zero is counted as
+zero bytes.
+
+``desc_ready`` is low during reset and during an init sweep. Otherwise it is
+high in cycle t+1 unless one of the following holds:
+
+* 32 descriptors would be accepted and still without a transferred verdict at
+  the end of cycle t, counting an acceptance and a verdict transfer in cycle t;
+* a maintenance operation forces a slot in cycle t+1 (see `Slots`_).
+
+With ``vrd_ready`` held high the block therefore accepts a descriptor in every
+cycle, for any flow mix, across window rollovers and commits, except for
+forced slots.
+
+Verdict stream
+~~~~~~~~~~~~~~
+
+Verdicts leave in acceptance order, one per accepted descriptor. A verdict is
+transferred in cycle t when ``vrd_valid`` and ``vrd_ready`` are both high.
+``vrd_valid`` stays high and the verdict fields stay stable until the
+transfer. The verdict of a descriptor accepted in cycle t is offered in cycle
+t+13 when every earlier verdict has been transferred by then; otherwise it is
+offered in the cycle after the transfer of the verdict before it. The latency
+L = 13 is fixed.
+
+Queue depth
+~~~~~~~~~~~
+
+``q_depth`` is sampled in every cycle. Its use is given in `Fair share`_.
+
+APB4
+~~~~
+
+The block is an APB4 completer with one wait state. An access whose first
+access cycle (``apb_psel`` and ``apb_penable`` high) is cycle e completes in
+cycle w = e+1, in which ``apb_pready`` is high. The register operation is
+carried out at the end of cycle e: a write takes effect from cycle w, and a
+read returns the state held in cycle e. ``apb_pready`` is low in every other
+cycle and during reset. ``apb_paddr[1:0]`` are ignored. ``apb_pprot`` is
+ignored. A write whose ``apb_pstrb`` is not 4'b1111 completes with
+``apb_pslverr`` and changes nothing. A read, or a write that completes with
+``apb_pslverr``, returns ``apb_prdata`` of zero on error.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer. If ``rst_n`` is high at rising edge c and at every edge after
+it, the first cycle out of reset is T0 = c+1. While the block is in reset:
+
+* ``desc_ready``, ``vrd_valid``, ``apb_pready`` and ``apb_pslverr`` are low;
+* every descriptor and verdict in flight is discarded;
+* every register returns to its reset value, the flush marks, window counter,
+  epoch and generation return to zero, and the flow table is treated as
+  unknown.
+
+The init sweep starts in T0 (see `Init sweep`_). APB accesses are served from
+T0 on, including during the sweep.
+
+Flow identification
+-------------------
+
+The key of a flow is its signature and its class. The signature is mixed with
+the 64-bit hash key K into a 12-bit set index and a 52-bit tag by a two-round
+Feistel network, so that the set and the tag together identify the signature
+exactly. Additions are modulo 2^32 and ``rotl(x, n)`` rotates a 32-bit word
+left by n::
+
+    F(x)  = x ^ rotl(x, 7) ^ rotl(x, 19)
+    L     = sig[63:32]          R  = sig[31:0]
+    K0    = K[31:0]             K1 = K[63:32]
+    R1    = L ^ F(R + K0)
+    R2    = R ^ F(R1 + K1)
+    set   = R2[11:0]
+    tag   = {R1, R2[31:12]}
+
+K is the working hash key, loaded from the ``HASH_KEY_LO`` and
+``HASH_KEY_HI`` registers when an init sweep starts.
+
+The table has 4,096 sets of four ways. The flow index of way w of set s is
+``{w[1:0], s[11:0]}``.
+
+Flow table
+----------
+
+Each way holds the following entry. Stored fields that are not listed for an
+operation are left unchanged by it.
+
+========= ======= ============================================================
+Field     Width   Meaning
+========= ======= ============================================================
+valid     1       Entry in use
+pinned    1       Entry never ages and is never replaced
+mark      1       Flush mark of the entry's class when it was written
+class     3       Class of the flow
+profile   4       Weight profile
+tag       52      Tag of the flow
+epoch     EPOCH_W Window epoch of the last update
+ct        28      Bytes in window ``epoch``
+cprev     28      Bytes in the window before ``epoch``
+========= ======= ============================================================
+
+Each class also has a shared entry holding only epoch, ct and cprev.
+
+Entry state
+~~~~~~~~~~~
+
+An operation is stamped in S0 (see `Operations`_) with an epoch E, the eight
+flush marks M[0..7] and the other fields listed there. All rules below use the
+stamped values. With AGE the working age limit and ``age(e) = (E - e) mod
+2^EPOCH_W``:
+
+* an entry is stale when it is not pinned and ``age(epoch) >= AGE``;
+* an entry is flushed when it is not pinned and ``mark != M[class]``;
+* an entry is live when it is valid, not stale and not flushed;
+* an entry hits a key when it is live and its tag and class equal the key's;
+* a way is free when its entry is not live.
+
+A stale or flushed entry behaves exactly like an invalid one. At most one way
+of a set can hit a key. If more than one did, the lowest-numbered would be
+used.
+
+Rollover
+~~~~~~~~
+
+The rollover of a rate record (epoch, ct, cprev) to epoch E with a length n
+is::
+
+    d = (E - epoch) mod 2^EPOCH_W
+    d == 0 :  ct = min(ct + n, 2^28 - 1)
+    d == 1 :  cprev = ct ; ct = n
+    d >= 2 :  cprev = 0  ; ct = n
+    epoch = E
+
+A rollover with n = 0 is a zero-length rollover. It leaves every later
+rollover with the same result as it would have had without it, so that no
+sweep changes a verdict. ct saturates at 2^28 - 1. This is the one exception
+to the rule that ct equals the sum of the lengths of the flow's descriptors
+since the start of window ``epoch``. With T_w = 2^14 no flow can saturate.
+
+Operations
+----------
+
+Every read or write of the flow table is an operation. At most one operation
+is started in each cycle, in stage S0, and operations pass a fixed pipeline
+without stalls, so they take effect on the table in the order they are
+started.
+
+=============== ======================================================================
+Kind            Started by
+=============== ======================================================================
+descriptor      an accepted descriptor
+table command   a write to ``CMD_CTRL`` (install, unpin, set profile, delete, look up,
+                read)
+flush marker    a write to ``FLUSH``
+init visit      the init sweep, one per set and one per shared entry
+flush visit     the flush sweep, one per set
+scrub visit     the scrub sweep, one per set and one per shared entry
+=============== ======================================================================
+
+Stamping
+~~~~~~~~
+
+An operation started in cycle t carries the following values of cycle t:
+
+* the window epoch E, the shift of the current window kc and of the previous
+  window kp (see `Rate metering`_);
+* the active configuration bank and the generation;
+* the fair share AR of its class (see `Fair share`_);
+* the eight flush marks, after the flip made by a flush marker started in the
+  same cycle;
+* the default profile and the shared profile of its class from the active
+  bank;
+* for a descriptor, the LFSR sample u (see `Drop decision`_).
+
+Slots
+~~~~~
+
+In every cycle in which a descriptor is accepted, that descriptor is the
+operation of the cycle. In every other cycle the operation is the first of
+the following that is waiting:
+
+1. the flush marker;
+2. the table command;
+3. a visit of the init sweep;
+4. a visit of the flush sweep;
+5. a visit of the scrub sweep.
+
+A table command or flush marker written by an access that completes in cycle w
+waits from cycle w on, and is started in the first cycle from w on in which no
+descriptor is accepted and no flush marker ahead of it waits. During an init
+sweep, and between the write that requests an init sweep and its start,
+commands and markers written after that request wait until the sweep has
+finished. The commands and markers that wait when an init sweep finishes are
+started in the cycles straight after its last visit, ahead of any descriptor,
+with ``desc_ready`` low.
+
+These rules fix the order of every command and marker against the
+descriptors from port activity alone: a command is ordered after every
+descriptor accepted before the cycle it is started in and before every
+descriptor accepted later.
+
+Forced slots lower ``desc_ready`` for one cycle so that maintenance makes
+progress under saturating traffic:
+
+* a table command or flush marker that has waited 32 cycles (written in cycle
+  w and not started by cycle w+31) is started in cycle w+32 at the latest;
+* during a flush sweep, a visit that has waited 32 cycles forces a slot, so a
+  flush sweep takes at most 32 x 4,096 cycles;
+* a scrub pass that has passed its deadline forces every fourth cycle until it
+  finishes (see `Scrub sweep`_).
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor with key (tag, c) and length n in set s is handled in this order:
+
+1. If way h hits, the way's rate record is rolled over to E with n. The
+   verdict has flow index ``{h, s}`` and uses the way's profile.
+2. Otherwise, if a way is free, the lowest-numbered free way f receives
+   valid = 1, pinned = 0, mark = M[c], class = c, profile = the stamped
+   default profile, the tag, epoch = E, ct = n and cprev = 0. The verdict has
+   flow index ``{f, s}`` and uses the default profile.
+3. Otherwise the shared entry of class c is rolled over to E with n. The
+   verdict has ``vrd_shared`` = 1, flow index c, and uses the stamped shared
+   profile.
+
+No live entry is replaced by a descriptor. The values of ct and cprev after the
+update are the flow's counts C and R used by the drop decision.
+
+Table commands
+~~~~~~~~~~~~~~
+
+A command uses the signature in ``CMD_SIG_LO`` and ``CMD_SIG_HI`` and the
+fields of ``CMD_ARG`` as they were when ``CMD_CTRL`` was written. h is the way
+that hits the key, if any.
+
+=========== ===================================================================
+Command     Effect
+=========== ===================================================================
+install     With a hit, sets the profile; with pin = 1 also sets pinned = 1 and
+            mark = M[c]. Without a hit, writes the entry into the lowest free
+            way, or if none is free into the lowest-numbered unpinned way,
+            with valid = 1, pinned = pin, mark = M[c], class c, the profile,
+            the tag, epoch = E, ct = 0 and cprev = 0. Fails when all four ways
+            are pinned. Replacing a live unpinned flow this way is an eviction.
+unpin       With a hit on a pinned entry, rolls its rate record over to E with
+            zero length, then sets pinned = 0 and mark = M[c], so that aging
+            starts at the unpin. A hit on an unpinned entry changes nothing.
+            Fails without a hit.
+set profile With a hit, sets the profile. Fails without a hit.
+delete      With a hit, sets valid = 0. Fails without a hit.
+look up     Changes nothing. Fails without a hit.
+read        Reads way ``index[13:12]`` of set ``index[11:0]``. Changes nothing
+            and never fails.
+=========== ===================================================================
+
+The result is written to ``CMD_STATUS`` and the ``CMD_RES_*`` registers. The
+flow index is that of the way hit, written or read; it is zero when the
+command fails. The hit bit is the live state of that way before the command
+for install, unpin, set profile, delete and look up, and its live state for
+read. The reported entry is the way's entry after the command. For a live
+entry its epoch, ct and cprev are reported as a zero-length rollover to E
+would leave them; the stored record is not changed by this. For an entry that
+is not live the raw stored fields are reported and are not predictable,
+because the sweeps rewrite such entries at times that depend on idle slots.
+
+Flush
+~~~~~
+
+A write of class c to ``FLUSH`` requests a flush marker. When the marker is
+started, mark M[c] flips in that cycle, so the marker and every later
+operation carry the new mark and every earlier one the old mark. All unpinned
+entries of class c become flushed at once. The marker restarts the shared
+entry of class c with epoch = E, ct = 0 and cprev = 0. A flush sweep of class
+c then follows, and ``STATUS.FLUSH_BUSY`` stays high from the ``FLUSH`` write
+until the sweep has finished.
+
+Sweeps
+------
+
+Sweep visits change no verdict and no command result that the specification
+fixes. They are listed here because they take slots.
+
+Init sweep
+~~~~~~~~~~
+
+An init sweep starts in T0 after reset, and in cycle w+16 after a write to
+``HASH_KEY_LO``, ``HASH_KEY_HI`` or ``AGE_LIMIT`` that completes in cycle w.
+``desc_ready`` is low from cycle w+1. A further such write before the sweep
+has finished restarts it by the same rule. The working hash key and working
+age limit are loaded at the start of the sweep. The sweep makes 4,104 visits
+in consecutive cycles: sets 0 to 4,095, each visit writing all four ways
+invalid, then the shared entries of classes 0 to 7, each restarted with
+ct = 0 and cprev = 0. Descriptors accepted before cycle w+1 are handled with
+the old key and table. ``STATUS.INIT_BUSY`` is high from the request to the
+end of the sweep.
+
+Flush sweep
+~~~~~~~~~~~
+
+A flush sweep of class c visits sets 0 to 4,095. In each way with valid = 1
+and class c, a pinned entry takes mark = M[c] and an unpinned entry with
+mark != M[c] takes valid = 0.
+
+Scrub sweep
+~~~~~~~~~~~
+
+With p the value of ``SCRUB_CFG``, a scrub pass starts after every window
+boundary at which the new epoch is a multiple of 2^p. A pass visits sets 0 to
+4,095 and then the shared entries of classes 0 to 7. In a set, every valid,
+unpinned, stale entry takes valid = 0, and every valid, pinned entry is rolled
+over to E with zero length. A shared entry is rolled over to E with zero
+length. A pass that has not finished 2^(p-1) windows after its start forces
+every fourth cycle until it finishes. With the reset value p = 11 at
+T_w = 2^14 no slot is forced within 2^24 cycles of continuous traffic. The
+scrub keeps every stored epoch within 2^EPOCH_W - 1 windows of the current
+one, which is why the ranges of ``AGE_LIMIT`` and ``SCRUB_CFG`` depend on
+EPOCH_W.
+
+Rate metering
+-------------
+
+The window length is T_w = 2^k cycles, with k from 14 to 20 taken from the
+active bank. The window counter is zero in T0 and counts cycles. The last
+cycle of a window, in which the counter equals 2^k - 1, is a boundary cycle.
+After a boundary cycle the counter restarts at zero and the epoch steps by one
+modulo 2^EPOCH_W, so a window always has the length that was active when it
+started. The epoch is zero in T0.
+
+An operation is stamped with ``kc = k - 14`` of its window and
+``kp = k' - 14`` of the window before it. In the first window after reset
+``kp = kc``.
+
+R = cprev is the count of the previous window and C = ct the count of the
+current window, both after the update of the descriptor.
+
+Fair share
+----------
+
+For each class c the block keeps an average queue depth ``avg`` (40 bits,
+unsigned, 16 fraction bits) and a fair share ``AR`` (24 bits, unsigned, 3
+fraction bits, in bytes per 2^14 cycles, so that its meaning does not depend
+on T_w). With ``q`` a register that holds ``q_depth`` of class c from the
+cycle before, in every cycle::
+
+    q(t+1)   = q_depth_c(t)
+    avg(t+1) = avg(t) + ((q(t) * 2^16 - avg(t)) >>> s)
+
+where ``>>>`` is an arithmetic shift of the signed difference (rounding
+towards minus infinity) and s is the class's average shift. avg, q and the
+update counter are zero in T0, and AR is the reset value of ``ARMAX``.
+
+The update counter u counts cycles. With N the active ``TUPD_CFG``, a cycle
+in which u = N - 1 is an update cycle. After an update cycle, and after a
+commit cycle, u restarts at zero. In an update cycle, with ``a = avg >> 16``::
+
+    a >= QMAX :  AR' = AR - (AR >> dec_shift)
+    a <  QMIN :  AR' = AR + max(AR >> inc_shift, 1)
+    otherwise :  AR' = AR
+    AR(t+1)   = min(max(AR', ARMIN), ARMAX)
+
+QMIN, QMAX and the shifts come from the bank active in the update cycle. The
+limits ARMIN and ARMAX come from the bank that is active in the next cycle,
+so in a commit cycle every AR is clamped to the new bank's limits, whether or
+not it is also an update cycle. Outside update and commit cycles AR does not
+change.
+
+Drop decision
+-------------
+
+The profile of the verdict (see `Descriptor`_) selects a weight W (16 bits,
+unsigned, 8 fraction bits) and a floor F (21 bits, bytes per 2^14 cycles)
+from the operation's stamped bank. With the stamped AR, kc, kp and u::
+
+    A14    = max((W * AR) >> 11, F)
+    Aprev  = min(A14 << kp, 2^28 - 1)
+    Acur   = min(A14 << kc, 2^28 - 1)
+    drop_r = R > Aprev  and  u * R < (R - Aprev) * 2^16
+    drop_c = C > Acur   and  u * C < (C - Acur) * 2^16
+    admit  = not (drop_r or drop_c)
+
+All arithmetic is on unsigned integers without overflow. drop_r is the V-WFQ
+rule with R_i = R against the allotment scaled to the previous window's
+length. drop_c applies the same rule, with the same sample, to the bytes
+already seen in the current window against the current window's allotment,
+so that a flow that is silent in alternate windows is still held to its
+share. A flow whose R and C are both within their allotments is never
+dropped.
+
+LFSR
+~~~~
+
+The LFSR is 16 bits and is never zero. One step is::
+
+    s' = {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]}
+
+The sample u of a descriptor is the LFSR state in the cycle it is accepted.
+At the end of every cycle in which a descriptor is accepted, the LFSR
+advances 16 steps. It holds ``LFSR_SEED`` in T0, and a write to
+``LFSR_SEED`` completing in cycle w loads the seed so that the LFSR holds it
+in cycle w, replacing any advance at the end of cycle w-1.
+
+Configuration and generations
+-----------------------------
+
+The generational configuration is held in two banks. Software writes the
+shadow bank. The active bank is used by the block. A write of 1 to
+``COMMIT`` completing in cycle w makes a commit pending from cycle w. The
+commit is carried out in the first boundary cycle b >= w: at the end of b
+the banks swap and the generation steps by one modulo 256, so every
+operation started from b+1 carries the new bank and generation and every
+operation started up to b the old ones. The window that starts in b+1 has
+the new T_w, the update counter restarts, and every AR is clamped to the new
+limits (see `Fair share`_).
+
+The bank that became the shadow is kept unchanged until every operation
+stamped with it has left the pipeline. It is then refilled from the new
+active bank at the end of cycle b+13, so that software edits the new shadow
+incrementally. ``STATUS.COMMIT_PENDING`` is high from cycle w to cycle b+13.
+While it is high, writes to the shadow bank and to ``COMMIT`` complete with
+``apb_pslverr`` and change nothing. An access whose operation is carried out
+in cycle b+14 or later (completing in b+15 or later) is served normally.
+
+Every verdict uses exactly one generation: all of its bank fields come from
+the bank it was stamped with, and ``vrd_gen`` is that bank's generation.
+
+The hash key, the age limit, the LFSR seed and the scrub setting are static
+registers outside the generations.
+
+Statistics
+----------
+
+For each class the block counts admitted packets, admitted bytes, dropped
+packets and dropped bytes. Packet counters are 40 bits and byte counters 48
+bits, so neither wraps within an hour at 200 Gb/s. A descriptor accepted in
+cycle t is counted at the end of cycle t+12. A write of class c to
+``SNAP_CTRL`` completing in cycle w copies the four counters of class c, as
+they are in cycle w, into the ``SNAP_*`` registers at the end of cycle w. The
+snapshot therefore includes exactly the descriptors accepted in cycle w-13 or
+earlier, whose verdicts are offered from cycle w on. Counters are never
+cleared except by reset.
+
+Errors
+------
+
+The following complete with ``apb_pslverr`` high and change nothing:
+
+* an access to an address that is not in the register map, including
+  reserved words inside a register group;
+* a write to a read-only register;
+* a write with ``apb_pstrb`` other than 4'b1111;
+* a write of an out-of-range value: ``WIN_CFG.K`` outside 14 to 20,
+  ``TUPD_CFG`` below 16, ``LFSR_SEED`` of zero, ``AGE_LIMIT`` outside 2 to
+  AGE_MAX, ``SCRUB_CFG`` outside 4 to SCRUB_MAX, or ``CMD_CTRL.OP`` of 0 or 7;
+* a write to the shadow bank or to ``COMMIT`` while a commit is pending;
+* a write to ``CMD_CTRL`` while a command is busy;
+* a write to ``FLUSH`` while a flush is busy.
+
+AGE_MAX is 255 for EPOCH_W of 10 or more and 2^(EPOCH_W-2) - 1 otherwise.
+SCRUB_MAX is EPOCH_W - 1, at most 11. A read of a write-only register returns
+zero without error. Reserved bits read as zero and ignore writes.
+
+A table command that cannot complete sets ``CMD_STATUS.FAIL``: an install
+into a set whose four ways are pinned, and an unpin, set profile, delete or
+look up without a hit.
+
+Where requests meet
+-------------------
+
+=============================================== ===============================
+Case                                            Outcome
+=============================================== ===============================
+Two operations on one set in consecutive cycles The second sees the table as
+                                                left by the first, for any
+                                                kinds, including the same
+                                                flow in every cycle
+Descriptor and table command on one flow        Ordered by the slot rules
+Descriptor in the cycle after a flush marker    Sees the new mark
+Commit request in a boundary cycle              Carried out in that cycle
+Commit request one cycle after a boundary       Waits for the next boundary
+Commit in an update cycle                       Step with the old bank,
+                                                clamp to the new limits
+Shadow write from commit request to b+13        Refused with ``apb_pslverr``
+Flush marker and table command waiting          Flush marker first
+Command written during an init sweep            Started after the sweep, before
+                                                any descriptor
+Hash key write under traffic                    Earlier descriptors use the old
+                                                key, later ones the new key
+                                                and an empty table
+LFSR seed write while descriptors flow          Descriptor accepted in the
+                                                completion cycle gets the seed
+Snapshot while counters update                  Exactly the descriptors
+                                                accepted by cycle w-13
+Two flushes                                     The second is refused until
+                                                the first sweep has finished
+=============================================== ===============================
+
+Register map
+------------
+
+All registers are 32 bits wide. "RW" registers read back what was written,
+"RO" registers refuse writes, "WO" registers read as zero.
+
+======= ==================== ==== ============ ================================
+Offset  Name                 Type Reset        Fields
+======= ==================== ==== ============ ================================
+0x000   ID                   RO   0xAFD00100   Block identifier
+0x004   STATUS               RO   0            [0] INIT_BUSY, [1]
+                                               COMMIT_PENDING, [2] CMD_BUSY,
+                                               [3] FLUSH_BUSY, [4]
+                                               SCRUB_ACTIVE, [15:8] GEN,
+                                               [16+EPOCH_W-1:16] EPOCH
+0x008   COMMIT               WO   \-           [0] write 1 to request a commit
+0x00C   FLUSH                WO   \-           [2:0] class to flush
+0x010   LFSR_SEED            RW   0xACE1       [15:0] seed, nonzero
+0x014   AGE_LIMIT            RW   16 [#]_      [7:0] age limit in windows
+0x018   SCRUB_CFG            RW   SCRUB_MAX    [3:0] p, a pass every 2^p
+                                               windows
+0x020   HASH_KEY_LO          RW   0x9E3779B9   K[31:0]
+0x024   HASH_KEY_HI          RW   0x7F4A7C15   K[63:32]
+0x040   SNAP_CTRL            WO   \-           [2:0] class to snapshot
+0x044   SNAP_ADM_PKT_LO      RO   0            admitted packets [31:0]
+0x048   SNAP_ADM_PKT_HI      RO   0            [7:0] admitted packets [39:32]
+0x04C   SNAP_ADM_BYTE_LO     RO   0            admitted bytes [31:0]
+0x050   SNAP_ADM_BYTE_HI     RO   0            [15:0] admitted bytes [47:32]
+0x054   SNAP_DRP_PKT_LO      RO   0            dropped packets [31:0]
+0x058   SNAP_DRP_PKT_HI      RO   0            [7:0] dropped packets [39:32]
+0x05C   SNAP_DRP_BYTE_LO     RO   0            dropped bytes [31:0]
+0x060   SNAP_DRP_BYTE_HI     RO   0            [15:0] dropped bytes [47:32]
+0x080   CMD_SIG_LO           RW   0            signature [31:0]
+0x084   CMD_SIG_HI           RW   0            signature [63:32]
+0x088   CMD_ARG              RW   0            [2:0] CLASS, [7:4] PROFILE, [8]
+                                               PIN, [29:16] INDEX
+0x08C   CMD_CTRL             WO   \-           [2:0] OP: 1 install, 2 unpin,
+                                               3 set profile, 4 delete, 5 look
+                                               up, 6 read
+0x090   CMD_STATUS           RO   0            [0] BUSY, [1] DONE, [2] FAIL,
+                                               [3] HIT, [29:16] FLOW
+0x094   CMD_RES_TAG_LO       RO   0            tag [31:0]
+0x098   CMD_RES_TAG_HI       RO   0            [19:0] tag [51:32]
+0x09C   CMD_RES_FLAGS        RO   0            [0] VALID, [1] PINNED, [2] MARK,
+                                               [3] LIVE, [6:4] CLASS, [11:8]
+                                               PROFILE, [16+EPOCH_W-1:16]
+                                               EPOCH
+0x0A0   CMD_RES_CT           RO   0            [27:0] ct
+0x0A4   CMD_RES_CPREV        RO   0            [27:0] cprev
+0x0C0   AR_STATUS[c]         RO   ARMAX reset  [23:0] AR of class c, at
+                                               0x0C0 + 4c
+0x100   WIN_CFG              RW   16           [4:0] K, shadow bank
+0x104   TUPD_CFG             RW   1024         [23:0] N, shadow bank
+0x200   CLS_QMIN[c]          RW   0x004000     [23:0] bytes, shadow bank
+0x204   CLS_QMAX[c]          RW   0x010000     [23:0] bytes, shadow bank
+0x208   CLS_ARMIN[c]         RW   0x000040     [23:0] AR format, shadow bank
+0x20C   CLS_ARMAX[c]         RW   0x823555     [23:0] AR format, shadow bank
+0x210   CLS_CTRL[c]          RW   0x00000644   [3:0] INC_SH, [7:4] DEC_SH,
+                                               [11:8] AVG_SH, [19:16] DPROF,
+                                               [23:20] SPROF, shadow bank
+0x300   PROF_WEIGHT[p]       RW   0x0100       [15:0] weight, shadow bank
+0x304   PROF_FLOOR[p]        RW   0            [20:0] floor, shadow bank
+======= ==================== ==== ============ ================================
+
+.. [#] AGE_MAX when that is below 16.
+
+The class registers of class c are at 0x200 + 0x20c; offsets 0x14 to 0x1C of
+each class group are reserved. The profile registers of profile p are at
+0x300 + 8p. Reads of the shadow bank return the shadow bank. Both banks hold
+the reset values after reset.
+
+``CMD_STATUS.BUSY`` is set by the ``CMD_CTRL`` write, so a read carried out
+in its completion cycle w or later sees it. For a command started in cycle s
+the result is written at the end of cycle s+8: ``BUSY`` clears, ``DONE`` is
+set, and reads carried out in cycle s+9 or later return the result. ``DONE``
+is cleared by the next ``CMD_CTRL`` write. ``STATUS.CMD_BUSY`` equals
+``CMD_STATUS.BUSY``. ``STATUS.INIT_BUSY`` is high from the cycle after the
+write that requests an init sweep, and from T0 after reset, up to the last
+visit of the sweep. ``STATUS.FLUSH_BUSY`` and ``STATUS.SCRUB_ACTIVE`` depend
+on sweep progress and are bounded, not fixed: a flush sweep ends at most
+32 x 4,096 cycles after its marker. The ``ARMAX`` reset value is the 200 Gb/s line rate at
+384 MHz, 1,066,666.7 bytes per 2^14 cycles.
+
+Pipeline
+--------
+
+The stages are given for reference; only the latency and the ordering rules
+above are observable.
+
+===== ========================================================================
+Stage Work
+===== ========================================================================
+S0    slot choice and stamping
+S1    first hash round
+S2    second hash round
+S3    read of the set's copy-location bits
+S4    read of the four way banks, each from the copy its location bit names
+S5    memory outputs registered
+S6    merge with in-flight updates; tags compared against the key
+S7    hit, insertion or fallback; rollover; new way contents
+S8    changed ways written to the other copy and location bits flipped;
+      weight lookup and products start
+S9    products
+S10   products, floor, differences
+S11   comparisons, admit or drop
+S12   verdict written to the verdict FIFO and counters updated
+===== ========================================================================
