@@ -138,16 +138,20 @@ Flow identification
 The key of a flow is its signature and its class. The signature is mixed with
 the 64-bit hash key K into a 12-bit set index and a 52-bit tag by a two-round
 Feistel network, so that the set and the tag together identify the signature
-exactly. Additions are modulo 2^32 and ``rotl(x, n)`` rotates a 32-bit word
-left by n::
+exactly. Additions are modulo 2^32, ``rotl(x, n)`` rotates a 32-bit word left
+by n, and ``&`` is a bitwise AND::
 
-    F(x)  = x ^ rotl(x, 7) ^ rotl(x, 19)
+    F(x)  = x ^ rotl(x, 7) ^ rotl(x, 19) ^ (rotl(x, 3) & rotl(x, 13))
     L     = sig[63:32]          R  = sig[31:0]
     K0    = K[31:0]             K1 = K[63:32]
     R1    = L ^ F(R + K0)
     R2    = R ^ F(R1 + K1)
-    set   = R2[11:0]
+    set   = R2[11:0] ^ R2[23:12] ^ R1[31:20]
     tag   = {R1, R2[31:12]}
+
+The set folds in bits of the tag so that signatures which differ only in a
+few bits of one half still spread over the sets. R2[11:0] is recovered from
+the set and the tag, so the mapping stays invertible.
 
 K is the working hash key, loaded from the ``HASH_KEY_LO`` and
 ``HASH_KEY_HI`` registers when an init sweep starts.
@@ -279,7 +283,9 @@ Forced slots lower ``desc_ready`` for one cycle so that maintenance makes
 progress under saturating traffic:
 
 * a table command or flush marker that has waited 32 cycles (written in cycle
-  w and not started by cycle w+31) is started in cycle w+32 at the latest;
+  w and not started by cycle w+31) keeps ``desc_ready`` low until it is
+  started. Waiting requests are still started in priority order, so a command
+  with a marker ahead of it is started by cycle w+33;
 * during a flush sweep, a visit that has waited 32 cycles forces a slot, so a
   flush sweep takes at most 32 x 4,096 cycles;
 * a scrub pass that has passed its deadline forces every fourth cycle until it
@@ -332,9 +338,12 @@ read        Reads way ``index[13:12]`` of set ``index[11:0]``. Changes nothing
 
 The result is written to ``CMD_STATUS`` and the ``CMD_RES_*`` registers. The
 flow index is that of the way hit, written or read; it is zero when the
-command fails. The hit bit is the live state of that way before the command
-for install, unpin, set profile, delete and look up, and its live state for
-read. The reported entry is the way's entry after the command. For a live
+command fails. The hit bit tells whether the key hit before the command for
+install, unpin, set profile, delete and look up (an install that replaces
+another flow reports no hit), and is the live state of the way for read. The
+reported entry is the way's entry after the command. After a failed command
+the ``CMD_RES_*`` registers are not defined. After a delete the entry reports
+valid = 0 with its other stored fields. For a live
 entry its epoch, ct and cprev are reported as a zero-length rollover to E
 would leave them; the stored record is not changed by this. For an entry that
 is not live the raw stored fields are reported and are not predictable,
@@ -374,7 +383,8 @@ end of the sweep.
 Flush sweep
 ~~~~~~~~~~~
 
-A flush sweep of class c visits sets 0 to 4,095. In each way with valid = 1
+A flush sweep of class c visits sets 0 to 4,095. An init sweep ends a flush
+sweep that is running, because it clears the table. In each way with valid = 1
 and class c, a pinned entry takes mark = M[c] and an unpinned entry with
 mark != M[c] takes valid = 0.
 
@@ -586,7 +596,8 @@ Offset  Name                 Type Reset        Fields
                                                [3] FLUSH_BUSY, [4]
                                                SCRUB_ACTIVE, [15:8] GEN,
                                                [16+EPOCH_W-1:16] EPOCH
-0x008   COMMIT               WO   \-           [0] write 1 to request a commit
+0x008   COMMIT               WO   \-           [0] write 1 to request a commit;
+                                               a write of 0 does nothing
 0x00C   FLUSH                WO   \-           [2:0] class to flush
 0x010   LFSR_SEED            RW   0xACE1       [15:0] seed, nonzero
 0x014   AGE_LIMIT            RW   16 [#]_      [7:0] age limit in windows
@@ -642,7 +653,8 @@ each class group are reserved. The profile registers of profile p are at
 0x300 + 8p. Reads of the shadow bank return the shadow bank. Both banks hold
 the reset values after reset.
 
-``CMD_STATUS.BUSY`` is set by the ``CMD_CTRL`` write, so a read carried out
+While a command is busy, ``FAIL``, ``HIT`` and ``FLOW`` keep the values of
+the previous command. ``CMD_STATUS.BUSY`` is set by the ``CMD_CTRL`` write, so a read carried out
 in its completion cycle w or later sees it. For a command started in cycle s
 the result is written at the end of cycle s+8: ``BUSY`` clears, ``DONE`` is
 set, and reads carried out in cycle s+9 or later return the result. ``DONE``

@@ -197,6 +197,24 @@ counters to add at the end of that cycle. ``dec_vrd_pop`` is
 into an empty FIFO is offered in the next cycle. ``cfg_snap_req`` in cycle w
 copies the counters as held in cycle w.
 
+Scheduler details
+-----------------
+
+A forced slot is still given by priority, so when a flush marker already
+waits, a command that becomes due also forces the cycle before its own
+deadline, and both meet their bounds. A marker written in the last two
+cycles of a command's wait can take the command's forced slot, and the
+command then starts in w+33. A flush visit is forced 32 cycles after the
+marker or the previous visit. An init start drops a running flush sweep,
+because the init clears every set, while a scrub pass carries on through an
+init sweep. A scrub start boundary during a running pass restarts the pass
+at set 0, and forced scrub slots can be taken by higher-priority operations.
+The LFSR takes ``cfg_seed`` in T0 through a first-cycle flag, so it does not
+depend on a reset constant. A read command carries zero in SIG[63:14], init
+set visits carry class 0, and empty slots carry the full stamp with kind
+NONE. ``sch_init_start`` is combinational and ``sch_flush_busy`` is high from
+the cycle after the flush request.
+
 Memories
 --------
 
@@ -205,4 +223,19 @@ four way banks. Each is a ``brc_ram_1rw`` of ``AFD_ENTRY_W`` bits, built in
 synthesis from fakeram7_2048x39 macros two deep and four wide (156 bits). The
 location table holds one bit per way and set in two ``brc_regfile_1r1w`` of
 128 words by 64 bits. The simulation models of both wrappers start from
-random contents.
+random contents, and neither wrapper has a reset.
+
+Sixteen sets share a 64-bit location row: set[11] selects the macro, set[10:4]
+the row, and bit 4 x set[3:0] + way holds the way's copy. The register file
+is read-first, so a read and a write of one word at the same edge return the
+old bits. An operation at S6 can therefore miss the updates of the operations
+that were at S8 from its own S3 cycle on, and the forwarding history holds the
+operations now at S9 to S11 together with the live S8 write: four older
+operations, or five with the operation at S7 that the lookup bypasses. When
+S4 reads nothing from a way bank, a write to that bank goes to copy 0.
+
+In the way-bank arrays addr[11] selects the macro row of the two-deep tiling,
+and the 26 spare bits of each 156-bit word are written as zero. A RAM's read
+data is not defined after a write or an idle cycle. Memory contents survive a
+reset, and only the pipeline registers and the history valid bits are reset,
+so the lookup holds ``lk_s8_we`` low during reset.
