@@ -1,0 +1,819 @@
+module brc_afd_model_selftest;
+
+  import brc_afd_model_pkg::*;
+
+  localparam bit [63:0] KEY_RESET = 64'h7f4a_7c15_9e37_79b9;
+
+  // drain of 200 Gb/s, default allotments
+  localparam bit [27:0] A_DEFAULT = 28'd4266664;
+  localparam bit [23:0] AR_RESET = 24'd8533333;
+
+  brc_afd_model m;
+  bit [191:0] qdepth;
+  int unsigned failures;
+  int unsigned checks;
+
+  bit last_err;
+  bit [31:0] last_rdata;
+  bit [31:0] last_mask;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("FAIL cycle %0d: %s", m.cycle(), what);
+    end
+  endfunction
+
+  // one cycle, optionally with an accepted descriptor and an evaluated access
+  function automatic void tick(bit acc = 0, bit [63:0] sig = 0, bit [2:0] cls = 0,
+                               bit [13:0] len = 0, bit eval = 0, bit write = 0,
+                               bit [11:0] addr = 0, bit [31:0] wdata = 0, bit [3:0] strb = 4'hf);
+    m.step(acc, sig, cls, len, qdepth, eval, write, addr, wdata, strb);
+    if (eval) begin
+      last_err   = m.apb_rsp_err;
+      last_rdata = m.apb_rsp_rdata;
+      last_mask  = m.apb_rsp_mask;
+    end
+  endfunction
+
+  function automatic void go(longint unsigned t);
+    if (m.cycle() > t) begin
+      failures++;
+      $display("FAIL: schedule asks for cycle %0d at cycle %0d", t, m.cycle());
+    end
+    while (m.cycle() < t) tick();
+  endfunction
+
+  function automatic void desc(bit [63:0] sig, bit [2:0] cls, bit [13:0] len);
+    tick(.acc(1), .sig(sig), .cls(cls), .len(len));
+  endfunction
+
+  function automatic bit wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+    tick(.eval(1), .write(1), .addr(addr), .wdata(data), .strb(strb));
+    return last_err;
+  endfunction
+
+  function automatic void wr_ok(bit [11:0] addr, bit [31:0] data);
+    bit err = wr(addr, data);
+    check(!err, $sformatf("write 0x%03h = 0x%08h accepted", addr, data));
+  endfunction
+
+  function automatic void wr_err(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+    bit err = wr(addr, data, strb);
+    check(err && m.apb_rsp_err_known, $sformatf("write 0x%03h = 0x%08h refused", addr, data));
+    check(last_rdata == 0 && last_mask == '1, "refused write returns zero");
+  endfunction
+
+  function automatic void rd(bit [11:0] addr, bit [31:0] exp);
+    tick(.eval(1), .addr(addr));
+    check(!last_err, $sformatf("read 0x%03h without error", addr));
+    check((last_rdata & last_mask) == (exp & last_mask),
+          $sformatf("read 0x%03h = 0x%08h (mask 0x%08h), expected 0x%08h", addr, last_rdata,
+                    last_mask, exp));
+  endfunction
+
+  function automatic void rd_err(bit [11:0] addr);
+    tick(.eval(1), .addr(addr));
+    check(last_err && last_rdata == 0, $sformatf("read 0x%03h refused", addr));
+  endfunction
+
+  function automatic void rd_masked(bit [11:0] addr, bit [31:0] exp, bit [31:0] exp_mask);
+    rd(addr, exp);
+    check(last_mask == exp_mask, $sformatf("read 0x%03h mask 0x%08h, expected 0x%08h", addr,
+                                           last_mask, exp_mask));
+  endfunction
+
+  // table command with the access of CMD_CTRL carried out in cycle t+9
+  function automatic void command(longint unsigned t, bit [63:0] sig, bit [31:0] arg,
+                                  bit [2:0] op);
+    go(t);
+    wr_ok(12'h080, sig[31:0]);
+    go(t + 3);
+    wr_ok(12'h084, sig[63:32]);
+    go(t + 6);
+    wr_ok(12'h088, arg);
+    go(t + 9);
+    wr_ok(12'h08c, {29'd0, op});
+  endfunction
+
+  function automatic void verdict(bit admit, bit shared, bit [13:0] flow, bit [2:0] cls,
+                                  bit [7:0] gen, bit [27:0] r, bit [27:0] c, bit [27:0] aprev,
+                                  bit [27:0] acur);
+    brc_afd_verdict_t v;
+    if (m.verdict_q.size() == 0) begin
+      check(0, "verdict expected, queue empty");
+      return;
+    end
+    v = m.verdict_q.pop_front();
+    check(v.admit == admit && v.shared == shared && v.flow == flow && v.cls == cls &&
+          v.gen == gen && v.r == r && v.c == c && v.aprev == aprev && v.acur == acur,
+          $sformatf({"verdict of cycle %0d: admit %0d shared %0d flow 0x%04h class %0d gen %0d",
+                     " r %0d c %0d aprev %0d acur %0d; expected %0d %0d 0x%04h %0d %0d %0d %0d",
+                     " %0d %0d"}, v.accept_cycle, v.admit, v.shared, v.flow, v.cls, v.gen, v.r,
+                    v.c, v.aprev, v.acur, admit, shared, flow, cls, gen, r, c, aprev, acur));
+  endfunction
+
+  function automatic bit [63:0] sig_at(bit [11:0] set, bit [51:0] tag);
+    return afd_sig_for(KEY_RESET, set, tag);
+  endfunction
+
+  // hash
+
+  task automatic test_hash();
+    bit [11:0] set;
+    bit [51:0] tag;
+    bit [63:0] sig;
+    bit [63:0] key;
+    int unsigned count[4096];
+    int unsigned distinct;
+    int unsigned most;
+
+    afd_hash(64'h1, 64'h0, set, tag);
+    check(set == 12'h044 && tag == 52'h00080_0810_0004, "hash of 1 with a zero key");
+    afd_hash(64'h0, 64'h1, set, tag);
+    check(set == 12'h045 && tag == 52'h00080_0810_0004, "hash of 0 with key 1");
+    afd_hash(64'h0, 64'h0, set, tag);
+    check(set == 0 && tag == 0, "hash of 0 with a zero key");
+
+    for (int i = 0; i < 2000; i++) begin
+      sig = {$urandom(), $urandom()};
+      key = (i < 1000) ? KEY_RESET : {$urandom(), $urandom()};
+      afd_hash(sig, key, set, tag);
+      check(afd_sig_for(key, set, tag) == sig, $sformatf("hash of 0x%016h decodes back", sig));
+    end
+
+    // a random function puts 16,384 keys into about 4,021 sets with at most about 13 in one,
+    // and at 4,096 keys leaves about 18 beyond the four ways of their set
+    for (int pass = 0; pass < 3; pass++) begin
+      int unsigned overflow;
+      for (int s = 0; s < 4096; s++) count[s] = 0;
+      overflow = 0;
+      for (int i = 0; i < 16384; i++) begin
+        case (pass)
+          0: sig = 64'(i);
+          1: sig = 64'(i) << 32;
+          default: sig = 64'h0123_4567_0000_0000 + 64'(i) * 64'h1_0000_0001;
+        endcase
+        afd_hash(sig, KEY_RESET, set, tag);
+        count[set]++;
+        if (i < 4096 && count[set] > 4) overflow++;
+        if (i == 4095) begin
+          check(overflow <= 72, $sformatf(
+                "sequential signatures %0d: %0d of the first 4,096 find their set full", pass,
+                overflow));
+        end
+      end
+      distinct = 0;
+      most = 0;
+      for (int s = 0; s < 4096; s++) begin
+        if (count[s] != 0) distinct++;
+        if (count[s] > most) most = count[s];
+      end
+      check(distinct >= 3950 && most <= 16,
+            $sformatf("sequential signatures %0d spread over %0d sets, at most %0d in one", pass,
+                      distinct, most));
+    end
+  endtask
+
+  // lfsr
+
+  task automatic test_lfsr();
+    bit [15:0] s;
+    int unsigned period;
+
+    check(afd_lfsr_step1(16'hace1) == 16'h59c3, "one step from 0xace1");
+    check(afd_lfsr_step16(16'h0001) == 16'h002d, "sixteen steps from 1");
+    s = 16'h1234;
+    for (int i = 0; i < 16; i++) s = afd_lfsr_step1(s);
+    check(afd_lfsr_step16(16'h1234) == s, "sixteen steps equal sixteen single steps");
+
+    s = 16'hace1;
+    period = 0;
+    do begin
+      s = afd_lfsr_step1(s);
+      period++;
+      if (s == 0) break;
+    end while (s != 16'hace1 && period < 70000);
+    check(period == 65535, $sformatf("single-step period %0d", period));
+
+    s = 16'hace1;
+    period = 0;
+    do begin
+      s = afd_lfsr_step16(s);
+      period++;
+    end while (s != 16'hace1 && period < 70000);
+    check(period == 65535, $sformatf("sixteen-step period %0d", period));
+  endtask
+
+  // rollover
+
+  task automatic roll_case(int unsigned ew, int unsigned e_now, bit [13:0] len,
+                           int unsigned epoch, bit [27:0] ct, bit [27:0] cprev,
+                           bit [27:0] exp_ct, bit [27:0] exp_cprev, string what);
+    afd_rollover(ew, e_now, len, epoch, ct, cprev);
+    check(ct == exp_ct && cprev == exp_cprev && epoch == e_now,
+          $sformatf("rollover %s: ct %0d cprev %0d epoch %0d", what, ct, cprev, epoch));
+  endtask
+
+  task automatic test_rollover();
+    int unsigned epoch;
+    bit [27:0] ct;
+    bit [27:0] cprev;
+    bit [27:0] ct_direct;
+    bit [27:0] cprev_direct;
+
+    roll_case(12, 7, 50, 7, 100, 33, 150, 33, "same window");
+    roll_case(12, 7, 100, 7, 28'hfff_fff6, 0, 28'hfff_ffff, 0, "saturation");
+    roll_case(12, 7, 0, 7, 28'hfff_ffff, 5, 28'hfff_ffff, 5, "saturated, zero length");
+    roll_case(12, 8, 9, 7, 100, 33, 9, 100, "next window");
+    roll_case(12, 9, 9, 7, 100, 33, 9, 0, "two windows on");
+    roll_case(12, 0, 4, 4095, 70, 1, 4, 70, "next window across the wrap");
+    roll_case(12, 1, 4, 4095, 70, 1, 4, 0, "two windows across the wrap");
+    roll_case(6, 0, 4, 63, 70, 1, 4, 70, "next window, 6-bit epoch");
+    roll_case(6, 1, 4, 63, 70, 1, 4, 0, "two windows, 6-bit epoch");
+    roll_case(6, 5, 4, 5, 70, 1, 74, 1, "same window, 6-bit epoch");
+
+    // a zero-length rollover leaves later rollovers unchanged
+    for (int gap = 0; gap < 4; gap++) begin
+      for (int first = 0; first <= gap; first++) begin
+        epoch = 10;
+        ct = 500;
+        cprev = 40;
+        afd_rollover(12, 10 + gap, 7, epoch, ct, cprev);
+        ct_direct = ct;
+        cprev_direct = cprev;
+        epoch = 10;
+        ct = 500;
+        cprev = 40;
+        afd_rollover(12, 10 + first, 0, epoch, ct, cprev);
+        afd_rollover(12, 10 + gap, 7, epoch, ct, cprev);
+        check(ct == ct_direct && cprev == cprev_direct && epoch == 10 + gap,
+              $sformatf("zero-length rollover at +%0d before +%0d", first, gap));
+      end
+    end
+  endtask
+
+  // drop rule
+
+  task automatic drop_case(bit [15:0] weight, bit [20:0] floor, bit [23:0] ar, int unsigned kc,
+                           int unsigned kp, bit [15:0] u, bit [27:0] r, bit [27:0] c,
+                           bit exp_admit, bit [27:0] exp_aprev, bit [27:0] exp_acur,
+                           string what);
+    bit admit;
+    bit [27:0] aprev;
+    bit [27:0] acur;
+    admit = afd_drop_rule(weight, floor, ar, kc, kp, u, r, c, aprev, acur);
+    check(admit == exp_admit && aprev == exp_aprev && acur == exp_acur,
+          $sformatf("drop rule %s: admit %0d aprev %0d acur %0d", what, admit, aprev, acur));
+  endtask
+
+  task automatic test_drop_rule();
+    // weight 1.0 at the reset AR: (256 * 8533333) >> 11 = 1066666
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 1, A_DEFAULT, A_DEFAULT, 1, A_DEFAULT, A_DEFAULT,
+              "at the allotment");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 1, A_DEFAULT + 28'd1, 0, 1, A_DEFAULT, A_DEFAULT,
+              "one byte over, no sample small enough");
+    // R = 2 A drops exactly for u < 32768
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 32767, 28'd2 * A_DEFAULT, 0, 0, A_DEFAULT, A_DEFAULT,
+              "twice the allotment, u 32767");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 32768, 28'd2 * A_DEFAULT, 0, 1, A_DEFAULT, A_DEFAULT,
+              "twice the allotment, u 32768");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 32767, 0, 28'd2 * A_DEFAULT, 0, A_DEFAULT, A_DEFAULT,
+              "current window twice the allotment");
+    // kp and kc scale separately: 1066666 << 0 and << 6
+    drop_case(16'h100, 0, AR_RESET, 6, 0, 1, 1066667, 1066667, 1, 1066666, 68266624,
+              "one byte over at kp 0, u 1");
+    drop_case(16'h100, 0, AR_RESET, 6, 0, 1, 2133332, 1066667, 0, 1066666, 68266624,
+              "previous window twice over at kp 0, u 1");
+    // floor above the weighted share: (256 * 8) >> 11 = 1, floor 1000
+    drop_case(16'h100, 1000, 8, 0, 0, 32767, 2000, 0, 0, 1000, 1000, "floor, u 32767");
+    drop_case(16'h100, 1000, 8, 0, 0, 32768, 2000, 0, 1, 1000, 1000, "floor, u 32768");
+    drop_case(16'h100, 1000, 8, 0, 0, 1, 1000, 1000, 1, 1000, 1000, "at the floor");
+    // heavy weight: (65535 * 16777215) >> 11 = 536862720, saturated after the shift
+    drop_case(16'hffff, 0, 24'hff_ffff, 6, 6, 1, 28'hfff_ffff, 28'hfff_ffff, 1, 28'hfff_ffff,
+              28'hfff_ffff, "saturated allotment");
+    // zero weight drops any traffic: u R < R 2^16 for every u
+    drop_case(16'h0, 0, AR_RESET, 0, 0, 16'hffff, 1, 0, 0, 0, 0, "zero allotment");
+    // 1000 bytes against 1: drops for u < 65470.46
+    drop_case(16'h100, 0, 8, 0, 0, 65470, 0, 1000, 0, 1, 1, "u 65470");
+    drop_case(16'h100, 0, 8, 0, 0, 65471, 0, 1000, 1, 1, 1, "u 65471");
+    // half weight: (128 * 8533333) >> 11 = 533333
+    drop_case(16'h080, 0, AR_RESET, 1, 1, 1, 1066666, 1066666, 1, 1066666, 1066666,
+              "half weight at kc 1");
+  endtask
+
+  // end to end
+
+  task automatic test_flow();
+    bit [63:0] s[8];
+    bit [63:0] sig_a;
+    bit [63:0] sig_b;
+    bit [63:0] sig_c;
+    bit [63:0] sig_d;
+    bit [63:0] flush_sig[5];
+    bit [11:0] set;
+    bit [51:0] tag;
+    longint unsigned b;
+    longint unsigned e;
+
+    for (int k = 0; k < 8; k++) s[k] = sig_at(12'h123, 52'h1000 + 52'(k));
+    sig_a = sig_at(12'h200, 52'h2000);
+    sig_b = sig_at(12'h300, 52'h3000);
+    sig_c = sig_at(12'h400, 52'h4000);
+    sig_d = sig_at(12'h500, 52'h6000);
+    for (int k = 0; k < 5; k++) flush_sig[k] = sig_at(12'h456, 52'h5000 + 52'(k));
+
+    m = new(12);
+    qdepth = 0;
+    m.reset();
+    m.reset();
+
+    // reset sweep, with a command held behind it
+    rd(12'h000, 32'hafd0_0100);
+    go(3);
+    rd_masked(12'h004, 32'h1, 32'hffff_ffe7);
+    command(10, s[1], 32'h1, 3'd5);
+    go(22);
+    rd(12'h090, 32'h1);
+    go(25);
+    wr_err(12'h08c, 32'h5);
+    go(4103);
+    rd(12'h004, 32'h5);
+    check(m.desc_blocked_next(), "slot after the sweep is forced for the command");
+    rd(12'h004, 32'h4);
+    go(4112);
+    rd(12'h090, 32'h1);
+    rd(12'h090, 32'h6);
+    check(m.rule_errors == 0, "no descriptor where desc_ready is low");
+
+    // insertion, hits and fallback in set 0x123
+    go(4120);
+    desc(s[0], 1, 100);
+    desc(s[0], 1, 50);
+    desc(s[1], 1, 10);
+    desc(s[2], 1, 10);
+    desc(s[3], 1, 10);
+    desc(s[4], 1, 7);
+    desc(s[0], 2, 9);
+    desc(s[4], 1, 3);
+    desc(s[0], 1, 1);
+    check(m.verdict_q[0].accept_cycle == 4120, "acceptance cycle counted from T0");
+    verdict(1, 0, 14'h0123, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 150, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h2123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h3123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd1, 1, 0, 0, 7, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd2, 2, 0, 0, 9, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd1, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 151, A_DEFAULT, A_DEFAULT);
+
+    // install with pin into the full set evicts way 0; a descriptor in w delays the start
+    command(5000, s[4], 32'h151, 3'd1);
+    desc(s[1], 1, 1);
+    go(5019);
+    rd(12'h090, 32'h5);
+    rd(12'h090, 32'h0123_0002);
+    rd(12'h094, 32'h0000_1004);
+    rd(12'h098, 32'h0);
+    rd(12'h09c, 32'h0000_051b);
+    rd(12'h0a0, 32'h0);
+    rd(12'h0a4, 32'h0);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 11, A_DEFAULT, A_DEFAULT);
+    go(5030);
+    desc(s[0], 1, 2);
+    desc(s[4], 1, 20);
+    verdict(1, 1, 14'd1, 1, 0, 0, 12, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 20, A_DEFAULT, A_DEFAULT);
+
+    // delete reports the raw entry, and the freed way takes the next new flow
+    command(5040, s[1], 32'h1, 3'd4);
+    go(5059);
+    rd(12'h090, 32'h1123_000a);
+    rd(12'h09c, 32'h0000_0010);
+    rd(12'h0a0, 32'd11);
+    go(5070);
+    desc(s[5], 1, 4);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 4, A_DEFAULT, A_DEFAULT);
+
+    // read by index, then unpin
+    command(5080, 64'h0, 32'h0123_0000, 3'd6);
+    go(5099);
+    rd(12'h090, 32'h0123_000a);
+    rd(12'h09c, 32'h0000_051b);
+    rd(12'h0a0, 32'd20);
+    command(5110, s[4], 32'h1, 3'd2);
+    go(5129);
+    rd(12'h090, 32'h0123_000a);
+    rd(12'h09c, 32'h0000_0519);
+
+    // four pinned ways leave no room for an install
+    command(5140, s[4], 32'h101, 3'd1);
+    command(5160, s[5], 32'h101, 3'd1);
+    command(5180, s[2], 32'h101, 3'd1);
+    command(5200, s[3], 32'h101, 3'd1);
+    go(5219);
+    rd(12'h090, 32'h3123_000a);
+    rd(12'h09c, 32'h0000_001b);
+    command(5230, s[6], 32'h1, 3'd1);
+    go(5249);
+    rd(12'h090, 32'h0000_0006);
+    go(5252);
+    desc(s[6], 1, 5);
+    verdict(1, 1, 14'd1, 1, 0, 0, 17, A_DEFAULT, A_DEFAULT);
+
+    // configuration for the commit
+    go(10000);
+    wr_ok(12'h100, 14);
+    wr_ok(12'h104, 16);
+    wr_ok(12'h210, 32'h041);
+    wr_ok(12'h20c, 32'hff_ffff);
+    wr_ok(12'h24c, 1000);
+    rd(12'h100, 14);
+    rd(12'h210, 32'h041);
+    go(60000);
+    wr_ok(12'h008, 1);
+    go(60003);
+    rd(12'h004, 32'h2);
+    go(61000);
+    wr_err(12'h200, 32'h4000);
+    wr_err(12'h008, 1);
+    wr_err(12'h300, 32'h100);
+
+    // commit at the first boundary, 65535, in an update cycle
+    b = 65535;
+    go(b - 1);
+    desc(sig_a, 0, 1000);
+    tick(.acc(1), .sig(sig_a), .cls(0), .len(1000), .eval(1), .addr(12'h0c0));
+    check(last_rdata == {8'd0, AR_RESET}, "AR of class 0 in the commit cycle");
+    qdepth[23:0] = 24'h02_0000;
+    tick(.acc(1), .sig(sig_a), .cls(0), .len(1000), .eval(1), .addr(12'h0c0));
+    check(last_rdata == 9066666, "AR stepped with the old shift, clamped to the new limit");
+    verdict(1, 0, 14'h0200, 0, 0, 0, 1000, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0200, 0, 0, 0, 2000, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0200, 0, 1, 2000, 1000, 4533332, 1133333);
+    rd(12'h004, 32'h0001_0102);
+    rd(12'h0c8, 1000);
+    rd(12'h0cc, {8'd0, AR_RESET});
+    rd(12'h100, 16);
+    go(b + 10);
+    rd(12'h004, 32'h0001_0102);
+    go(b + 13);
+    wr_err(12'h200, 32'h4000);
+    wr_ok(12'h200, 32'h4000);
+    rd(12'h004, 32'h0001_0100);
+    go(b + 16);
+    rd(12'h0c0, 9066666);
+    rd(12'h0c0, 8500000);
+    rd(12'h100, 14);
+    go(b + 32);
+    rd(12'h0c0, 8500000);
+    rd(12'h0c0, 7968750);
+    rd(12'h0c8, 1000);
+
+    // register map and errors
+    go(70000);
+    rd_err(12'h01c);
+    rd_err(12'h214);
+    rd_err(12'h2fc);
+    rd_err(12'h380);
+    rd_err(12'h0e0);
+    rd_err(12'h108);
+    rd_err(12'h064);
+    rd_err(12'hffc);
+    wr_err(12'h000, 0);
+    wr_err(12'h004, 0);
+    wr_err(12'h0c4, 0);
+    wr_err(12'h044, 0);
+    wr_err(12'h090, 0);
+    wr_err(12'h0a4, 0);
+    wr_err(12'h010, 32'h1234, 4'h7);
+    rd(12'h010, 32'hace1);
+    wr_err(12'h100, 13);
+    wr_err(12'h100, 21);
+    wr_err(12'h104, 15);
+    wr_err(12'h010, 32'hffff_0000);
+    wr_err(12'h014, 1);
+    wr_err(12'h014, 32'h100);
+    wr_err(12'h018, 3);
+    wr_err(12'h018, 12);
+    wr_err(12'h08c, 0);
+    wr_err(12'h08c, 7);
+    check(!m.init_busy(), "refused AGE_LIMIT write requests no sweep");
+    rd(12'h014, 16);
+    rd(12'h018, 11);
+    wr_ok(12'h018, 4);
+    rd(12'h018, 4);
+    rd(12'h008, 0);
+    rd(12'h00c, 0);
+    rd(12'h040, 0);
+    rd(12'h08c, 0);
+    rd(12'h024, 32'h7f4a_7c15);
+    rd(12'h020, 32'h9e37_79b9);
+    wr_ok(12'h2f0, 32'hffff_ffff);
+    rd(12'h2f0, 32'h00ff_0fff);
+    wr_ok(12'h2f0, 32'h644);
+    wr_ok(12'h088, 32'hffff_ffff);
+    rd(12'h088, 32'h3fff_01f7);
+    wr_ok(12'h37c, 32'hffff_ffff);
+    rd(12'h37c, 32'h001f_ffff);
+    wr_ok(12'h378, 32'hffff_ffff);
+    rd(12'h378, 32'h0000_ffff);
+    wr_ok(12'h008, 0);
+    rd(12'h004, 32'h0001_0100);
+
+    // the decayed share of class 0 and two seeded samples
+    go(81919);
+    rd(12'h004, 32'h0001_0100);
+    rd(12'h004, 32'h0002_0100);
+    go(82000);
+    rd(12'h0c0, 64);
+    go(82005);
+    wr_ok(12'h010, 1);
+    check(m.lfsr_state() == 1, "seed loaded in the completion cycle");
+    desc(sig_b, 0, 100);
+    desc(sig_b, 0, 100);
+    verdict(0, 0, 14'h0300, 0, 1, 0, 100, 8, 8);
+    verdict(0, 0, 14'h0300, 0, 1, 0, 200, 8, 8);
+    go(82010);
+    tick(.acc(1), .sig(sig_d), .cls(4), .len(100), .eval(1), .write(1), .addr(12'h010),
+         .wdata(32'hffff));
+    check(m.lfsr_state() == 16'hffff, "seed replaces the advance of the write cycle");
+    desc(sig_b, 0, 100);
+    verdict(1, 0, 14'h0500, 4, 1, 0, 100, 1066666, 1066666);
+    verdict(1, 0, 14'h0300, 0, 1, 0, 300, 8, 8);
+    go(82030);
+    wr_ok(12'h040, 0);
+    go(82033);
+    rd(12'h044, 4);
+    rd(12'h048, 0);
+    rd(12'h04c, 3100);
+    rd(12'h050, 0);
+    rd(12'h054, 2);
+    rd(12'h058, 0);
+    rd(12'h05c, 200);
+    rd(12'h060, 0);
+
+    // snapshot in the middle of a burst takes the descriptors up to w - 13
+    go(90000);
+    for (int i = 0; i < 20; i++) desc(sig_c, 3, 10);
+    tick(.acc(1), .sig(sig_c), .cls(3), .len(10), .eval(1), .write(1), .addr(12'h040),
+         .wdata(3));
+    go(90024);
+    rd(12'h044, 9);
+    rd(12'h04c, 90);
+    rd(12'h054, 0);
+    go(90040);
+    wr_ok(12'h040, 3);
+    go(90043);
+    rd(12'h044, 21);
+    rd(12'h04c, 210);
+    for (int i = 0; i < 21; i++)
+      verdict(1, 0, 14'h0400, 3, 1, 0, 28'(10 * (i + 1)), 1066666, 1066666);
+
+    // flush of class 5
+    go(100000);
+    for (int k = 0; k < 4; k++) desc(flush_sig[k], 5, 10);
+    desc(flush_sig[4], 5, 5);
+    go(100010);
+    wr_ok(12'h00c, 5);
+    desc(flush_sig[0], 5, 10);
+    desc(flush_sig[0], 5, 10);
+    tick();
+    for (int k = 0; k < 4; k++) desc(flush_sig[k], 5, 10);
+    desc(flush_sig[4], 5, 7);
+    for (int k = 0; k < 4; k++) verdict(1, 0, 14'(k * 4096 + 12'h456), 5, 1, 0, 10, 1066666,
+                                        1066666);
+    verdict(1, 1, 14'd5, 5, 1, 0, 5, 1066666, 1066666);
+    verdict(1, 0, 14'h0456, 5, 1, 0, 20, 1066666, 1066666);
+    verdict(1, 0, 14'h0456, 5, 1, 0, 30, 1066666, 1066666);
+    for (int k = 0; k < 4; k++) verdict(1, 0, 14'(k * 4096 + 12'h456), 5, 1, 0, 10, 1066666,
+                                        1066666);
+    verdict(1, 1, 14'd5, 5, 1, 0, 7, 1066666, 1066666);
+    go(100030);
+    wr_err(12'h00c, 2);
+    go(100013 + 4096);
+    wr_err(12'h00c, 2);
+    void'(wr(12'h00c, 2));
+    check(!m.apb_rsp_err_known && last_mask == 0, "flush error open after 4,096 cycles");
+    m.apb_observed(1);
+    go(100013 + 32 * 4096 + 65);
+    void'(wr(12'h00c, 2));
+    check(m.apb_rsp_err_known && !last_err, "flush accepted once the sweep is bounded");
+    check(m.rule_errors == 0, "no descriptor where desc_ready is low");
+
+    // hash key change under traffic
+    e = 240000;
+    go(e);
+    wr_ok(12'h020, 32'h1234_5678);
+    desc(sig_a, 0, 1);
+    verdict(1, 0, 14'h0200, 0, 1, 0, 1, 8, 8);
+    check(m.desc_blocked_next(), "desc_ready low from w + 1");
+    go(e + 3);
+    rd_masked(12'h004, 32'h000b_0101, 32'hffff_ffe7);
+    command(e + 10, sig_a, 32'h0, 3'd5);
+    go(e + 4120);
+    rd(12'h004, 32'h000b_0105);
+    rd(12'h004, 32'h000b_0104);
+    check(m.working_key() == 64'h7f4a_7c15_1234_5678, "working key loaded by the sweep");
+    go(e + 4129);
+    rd(12'h090, 32'h5);
+    rd(12'h090, 32'h6);
+    go(e + 4140);
+    desc(sig_a, 0, 5);
+    afd_hash(sig_a, 64'h7f4a_7c15_1234_5678, set, tag);
+    verdict(1, 0, {2'b00, set}, 0, 1, 0, 5, 8, 8);
+    begin
+      bit live;
+      bit pinned;
+      bit [2:0] cls;
+      bit [3:0] prof;
+      bit [51:0] stored_tag;
+      bit [27:0] ct;
+      bit [27:0] cprev;
+      m.get_entry({2'b00, set}, live, pinned, cls, prof, stored_tag, ct, cprev);
+      check(live && !pinned && cls == 0 && prof == 0 && stored_tag == tag && ct == 5 && cprev == 0,
+            "entry inserted under the new key");
+    end
+    check(m.rule_errors == 0, "no descriptor where desc_ready is low");
+
+    // a descriptor inside the sweep is reported
+    go(e + 5000);
+    wr_ok(12'h014, 20);
+    tick();
+    m.verbose = 0;
+    desc(sig_a, 0, 5);
+    check(m.rule_errors == 1, "descriptor during a sweep flagged");
+    void'(m.verdict_q.pop_front());
+
+    // reset under traffic
+    desc(sig_a, 0, 5);
+    m.reset();
+    m.reset();
+    check(m.verdict_q.size() == 0 && m.cycle() == 0, "reset discards verdicts, T0 is cycle 0");
+    rd(12'h010, 32'hace1);
+    rd(12'h004, 32'h1);
+    rd(12'h0c0, {8'd0, AR_RESET});
+    rd(12'h014, 16);
+    rd(12'h100, 16);
+  endtask
+
+  // maintenance slots against descriptors, init sweep restart, marks of pinned flows
+  task automatic test_slots();
+    bit [63:0] x;
+
+    m = new(12);
+    qdepth = 0;
+    m.reset();
+
+    // a restarted sweep holds a marker and a command, which then take the next two slots
+    x = sig_at(12'h777, 52'h7000);
+    go(4990);
+    wr_ok(12'h080, x[31:0]);
+    go(4993);
+    wr_ok(12'h084, x[63:32]);
+    go(4996);
+    wr_ok(12'h088, 32'h6);
+    go(5000);
+    wr_ok(12'h024, 32'h0bad_cafe);
+    go(5010);
+    wr_ok(12'h014, 20);
+    go(5020);
+    check(m.working_key() == KEY_RESET, "working key held until the restarted sweep starts");
+    wr_ok(12'h00c, 6);
+    go(5023);
+    wr_ok(12'h08c, 5);
+    go(9130);
+    rd(12'h004, 32'h5);
+    check(m.desc_blocked_next(), "marker slot after the sweep is forced");
+    rd(12'h004, 32'h4);
+    check(m.desc_blocked_next(), "command slot after the marker is forced");
+    tick();
+    check(!m.desc_blocked_next(), "descriptors accepted after the two forced slots");
+    check(m.working_key() == 64'h0bad_cafe_9e37_79b9, "working key of the restarted sweep");
+    go(9140);
+    rd(12'h090, 32'h1);
+    rd(12'h090, 32'h6);
+    rd(12'h014, 20);
+
+    // a commit written in a boundary cycle waits for the next one
+    go(65535);
+    wr_ok(12'h008, 1);
+    rd(12'h004, 32'h0001_0002);
+    go(131072);
+    rd(12'h004, 32'h0002_0102);
+
+    // flush marker and command written under saturating traffic
+    x = m.sig_in_set(12'h777, 52'h7000);
+    go(150200);
+    desc(x, 6, 10);
+    go(150290);
+    wr_ok(12'h080, x[31:0]);
+    go(150293);
+    wr_ok(12'h084, x[63:32]);
+    go(150296);
+    wr_ok(12'h088, 32'h6);
+    go(150300);
+    wr_ok(12'h00c, 6);
+    for (int i = 0; i < 32; i++) begin
+      if (i == 2) tick(.acc(1), .sig(x), .cls(6), .len(1), .eval(1), .write(1), .addr(12'h08c),
+                       .wdata(5));
+      else desc(x, 6, 1);
+      check(!m.desc_blocked_next() || i == 31, "descriptors accepted while the marker waits");
+    end
+    check(m.desc_blocked_next(), "marker forced 32 cycles after its write");
+    tick();
+    check(!m.desc_blocked_next(), "command not forced before its own 32 cycles");
+    desc(x, 6, 2);
+    desc(x, 6, 2);
+    check(m.desc_blocked_next(), "command forced 32 cycles after its write");
+    tick();
+    go(150344);
+    rd(12'h090, 32'h5);
+    rd(12'h090, 32'h0777_000a);
+    rd(12'h0a0, 4);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 10, A_DEFAULT, A_DEFAULT);
+    for (int i = 0; i < 32; i++)
+      verdict(1, 0, 14'h0777, 6, 1, 0, 28'(11 + i), A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 2, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 4, A_DEFAULT, A_DEFAULT);
+
+    // pin, then a second flush whose sweep leaves the pinned mark open
+    command(150400, x, 32'h106, 3'd1);
+    go(150419);
+    rd(12'h09c, 32'h0002_006b);
+    go(160000);
+    void'(wr(12'h00c, 6));
+    check(!m.apb_rsp_err_known, "flush error open while the first sweep may run");
+    m.apb_observed(0);
+    command(160100, 64'h0, 32'h0777_0000, 3'd6);
+    go(160119);
+    rd(12'h09c, 32'h0002_006b);
+    check(last_mask == 32'hffff_fffb, "mark of a pinned flow open during the sweep");
+    go(160200);
+    desc(x, 6, 5);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 9, A_DEFAULT, A_DEFAULT);
+
+    // a commit whose completion cycle is a boundary is carried out there
+    go(196606);
+    wr_ok(12'h008, 1);
+    rd(12'h004, 32'h0002_0102);
+    rd(12'h004, 32'h0003_0202);
+
+    // unpin in a later window rolls the record over
+    command(200000, x, 32'h6, 3'd2);
+    go(200019);
+    rd(12'h09c, 32'h0003_006d);
+    rd(12'h0a0, 0);
+    rd(12'h0a4, 9);
+    go(200100);
+    desc(x, 6, 3);
+    verdict(1, 0, 14'h0777, 6, 2, 9, 3, A_DEFAULT, A_DEFAULT);
+    check(m.rule_errors == 0, "no descriptor where desc_ready is low");
+  endtask
+
+  task automatic test_narrow_epoch();
+    m = new(6);
+    m.reset();
+    rd(12'h014, 15);
+    rd(12'h018, 5);
+    wr_err(12'h014, 16);
+    wr_err(12'h018, 6);
+    wr_ok(12'h018, 5);
+    wr_ok(12'h014, 15);
+  endtask
+
+  task automatic test_speed();
+    bit [63:0] sig;
+    m = new(12);
+    m.reset();
+    go(4104);
+    for (int i = 0; i < 500000; i++) begin
+      sig = {32'h5eed_0000, 18'd0, 14'($urandom_range(0, 16383))};
+      qdepth[23:0] = 24'($urandom_range(0, 24'h02_0000));
+      desc(sig, 3'(i), 14'($urandom_range(64, 1500)));
+      void'(m.verdict_q.pop_front());
+    end
+    check(m.rule_errors == 0 && m.cycle() == 504104, "speed run of 500,000 descriptors");
+  endtask
+
+  initial begin
+    failures = 0;
+    checks = 0;
+    m = new(12);
+    test_hash();
+    test_lfsr();
+    test_rollover();
+    test_drop_rule();
+    test_flow();
+    test_slots();
+    test_narrow_epoch();
+    test_speed();
+    if (failures == 0) $display("brc_afd_model selftest PASSED (%0d checks)", checks);
+    else $display("brc_afd_model selftest FAILED (%0d of %0d checks)", failures, checks);
+    if (failures != 0) $fatal(1, "model selftest failed");
+    $finish;
+  end
+
+endmodule
