@@ -1,0 +1,77 @@
+# Bracciano-AFD build and verification targets
+
+BUILD ?= build
+JOBS ?= 4
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+RTL_F := rtl/brc_afd.f
+RTL_SRCS := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(RTL_F))
+STUBS := dv/lint/brc_asap7_macros_stub.v
+
+# waivers, each with its reason:
+# UNUSEDPARAM: the shared include files declare every field of the block and each module uses a subset
+# DECLFILENAME: none needed; listed here to keep the flag set explicit
+LINT_WAIVERS := -Wno-UNUSEDPARAM
+
+VL_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -Irtl/include --top-module brc_afd_top
+
+TB_F := dv/tb/brc_afd_tb.f
+TB_TOP := brc_afd_tb
+VL_SIM_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVERS) -Wno-fatal \
+	--x-initial unique --x-assign unique -Irtl/include -j $(JOBS) \
+	-CFLAGS -O1
+
+.PHONY: all ci lint elab test test-unit test-top synth pnr mutants clean
+
+all: ci
+
+ci: lint test elab mutants
+
+lint:
+	$(VL_LINT) $(RTL_SRCS)
+	$(VL_LINT) -DBRC_ASAP7_MACROS $(RTL_SRCS) $(STUBS)
+	$(SLANG) --top brc_afd_top -Irtl/include -Weverything -Wno-unused-parameter $(RTL_SRCS)
+	$(SLANG) --top brc_afd_top -Irtl/include -Weverything -Wno-unused-parameter -DBRC_ASAP7_MACROS $(RTL_SRCS) $(STUBS)
+
+elab:
+	mkdir -p $(BUILD)/elab
+	BRC_DEFINES="" BRC_STUBS="" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab.log -c scripts/elab.tcl
+	BRC_DEFINES="-DBRC_ASAP7_MACROS" BRC_STUBS="$(abspath $(STUBS))" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_macros.log -c scripts/elab.tcl
+
+# top-level testbench, one build per epoch width
+$(BUILD)/sim/e%/V$(TB_TOP): $(RTL_SRCS) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv dv/checkers/*.sv dv/tests/*.sv rtl/include/*.vh)
+	mkdir -p $(BUILD)/sim/e$*
+	$(VERILATOR) $(VL_SIM_FLAGS) -DAFD_TB_EPOCH_W=$* --top-module $(TB_TOP) \
+		-Mdir $(BUILD)/sim/e$* -f $(TB_F) -o V$(TB_TOP) > $(BUILD)/sim/e$*/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/sim/e$*/build.log; exit 1)
+
+test: test-unit test-top
+
+test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
+	$(PYTHON) scripts/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/sim --out $(BUILD)/runs
+
+test-unit:
+	$(PYTHON) scripts/run_tests.py --unit dv/unit --build $(BUILD)/unit
+
+synth:
+	mkdir -p $(BUILD)/syn
+	cd $(BUILD)/syn && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) BRC_ROOT=$(abspath .) \
+		WORK_HOME=$(abspath $(BUILD)/syn) synth
+	$(PYTHON) scripts/synth_report.py $(BUILD)/syn
+
+pnr:
+	mkdir -p $(BUILD)/pnr
+	cd $(BUILD)/pnr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) BRC_ROOT=$(abspath .) \
+		WORK_HOME=$(abspath $(BUILD)/pnr)
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --ci
+
+clean:
+	rm -rf $(BUILD)

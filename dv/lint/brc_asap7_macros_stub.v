@@ -1,0 +1,33 @@
+// pin lists of the platform macros, for lint and elaboration of the macro build only
+// the bodies are empty because the macros are black boxes, so their outputs are undriven
+// and their inputs unused, and the two modules share one file
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module fakeram7_2048x39 (
+    output [38:0] rd_out,
+    input  [10:0] addr_in,
+    input         we_in,
+    input  [38:0] wd_in,
+    input         clk,
+    input         ce_in
+);
+endmodule
+
+module fakeregfile_128x64 (
+    output [63:0] rdata_out,
+    input  [ 6:0] raddr_in,
+    input  [ 6:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    input         rclk,
+    input         wclk,
+    input         ren_in,
+    input         wen_in
+);
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */
+/* verilator lint_on DECLFILENAME */

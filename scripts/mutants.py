@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table and run them against their tests."""
+
+import argparse
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", "<"),
+    (r"(?<![<>=!])<(?![<=])", ">="),
+    (r"(?<![-=])>(?![>=])", "<="),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"~(?=[A-Za-z_(])", ""),
+    (r"!(?=[A-Za-z_(])", ""),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+]
+
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|busy|pend|state|_we\b|force|start|done|req|hit|free|live|stale|flush|credit|init")
+SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|endmodule|`|\)|\(|begin|end\b|default|assign\s+\w+\s*=\s*\w+\s*;)")
+
+DEFAULT_TEST = "random_mix"
+
+
+def unit_of(path):
+    name = pathlib.Path(path).stem
+    return name.replace("brc_afd_", "").replace("brc_", "lib_")
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+            code = text.split("//", 1)[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            for pattern, new in OPERATORS:
+                if re.search(pattern, code):
+                    kind = "control" if CONTROL.search(code) else "data"
+                    rows.append((path, number, kind))
+                    break
+    return rows
+
+
+def shuf(items, count, seed):
+    text = "\n".join(f"{p}:{n}" for p, n, _ in items) + "\n"
+    source = f"<(yes brc-afd-{seed})"
+    out = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source={source}"],
+                         input=text, capture_output=True, text=True, check=True).stdout.split()
+    chosen = set(out)
+    return [i for i in items if f"{i[0]}:{i[1]}" in chosen]
+
+
+def mutate(code):
+    for pattern, new in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + new + code[match.end():]
+    return None
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(args):
+    table = read_table(args.table)
+    taken = {(r["file"], r["line"]) for r in table}
+    files = [line.strip() for line in (ROOT / "rtl/brc_afd.f").read_text().splitlines()
+             if line.strip().startswith("rtl/") and not line.strip().endswith("brc_afd_top.v")]
+    pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
+    half = args.count // 2
+    picked = shuf([c for c in pool if c[2] == "control"], half, args.seed)
+    picked += shuf([c for c in pool if c[2] == "data"], args.count - half, args.seed)
+    next_id = len(table) + 1
+    for path, number, kind in sorted(picked):
+        old = (ROOT / path).read_text().splitlines()[number - 1]
+        table.append({"id": f"M{next_id:02d}", "unit": unit_of(path), "class": kind, "file": path,
+                      "line": str(number), "old": old.strip(), "new": mutate(old).strip(),
+                      "test": DEFAULT_TEST})
+        next_id += 1
+    with args.table.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(table)
+    print(f"{len(picked)} rows drawn, {len(table)} in the table")
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_one(row, args):
+    work = args.build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for name in ("dv",):
+        (work / name).symlink_to(ROOT / name)
+    if not apply(row, work):
+        return "line gone"
+    epoch = "6" if row["test"].endswith("_e6") else "12"
+    test = row["test"].removesuffix("_e6")
+    build = subprocess.run(["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM",
+                            "--x-initial", "unique", "--x-assign", "unique", "-Irtl/include",
+                            f"-DAFD_TB_EPOCH_W={epoch}", "--top-module", "brc_afd_tb",
+                            "-Mdir", "obj", "-f", "dv/tb/brc_afd_tb.f", "-o", "sim", "-j", str(args.jobs),
+                            "-CFLAGS", "-O1"],
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        (work / "build.log").write_text(build.stdout + build.stderr)
+        return "no build"
+    run = subprocess.run([str(work / "obj/sim"), f"+TEST={test}", "+SEED=1", "+verilator+rand+reset+2"],
+                         cwd=work, capture_output=True, text=True)
+    (work / "run.log").write_text(run.stdout + run.stderr)
+    killed = run.returncode != 0 or "FAILED" in run.stdout
+    return "killed" if killed else "survived"
+
+
+def run(args):
+    table = read_table(args.table)
+    enabled = set()
+    units_file = args.table.parent / "ci_units.txt"
+    if units_file.exists():
+        enabled = {l.split("#", 1)[0].strip() for l in units_file.read_text().splitlines()} - {""}
+    rows = [r for r in table if (not args.ci or r["unit"] in enabled) and (not args.only or r["id"] in args.only)]
+    waived = {}
+    waiver_file = args.table.parent / "waivers.txt"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            ident, _, reason = line.partition(" ")
+            if ident.strip():
+                waived[ident.strip()] = reason.strip()
+    args.build.mkdir(parents=True, exist_ok=True)
+    failures = 0
+    for row in rows:
+        result = run_one(row, args)
+        note = ""
+        if result != "killed":
+            if row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            else:
+                failures += 1
+        print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {result}{note}")
+    print(f"{len(rows) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    one = sub.add_parser("draw")
+    one.add_argument("--table", type=pathlib.Path, required=True)
+    one.add_argument("--count", type=int, default=30)
+    one.add_argument("--seed", type=int, default=1)
+    two = sub.add_parser("run")
+    two.add_argument("--table", type=pathlib.Path, required=True)
+    two.add_argument("--build", type=pathlib.Path, required=True)
+    two.add_argument("--ci", action="store_true")
+    two.add_argument("--only", nargs="*")
+    two.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

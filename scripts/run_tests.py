@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Run the simulation test lists and print one summary line."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TB_TOP = "brc_afd_tb"
+PASS_RE = re.compile(r"^TEST (\S+) PASSED", re.M)
+FAIL_RE = re.compile(r"^TEST (\S+) FAILED(.*)$", re.M)
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def parse_list(path):
+    runs = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        name, epoch, seed = fields[0], fields[1], fields[2]
+        runs.append((name, int(epoch), int(seed), fields[3:]))
+    return runs
+
+
+def run_top(build, out, run, timeout):
+    name, epoch, seed, extra = run
+    tag = f"{name}_s{seed}_e{epoch}"
+    log = out / f"{tag}.log"
+    binary = build / f"e{epoch}" / f"V{TB_TOP}"
+    cmd = [str(binary), f"+TEST={name}", f"+SEED={seed}", "+verilator+rand+reset+2",
+           f"+verilator+seed+{seed}", f"+LOGDIR={out}"] + extra
+    try:
+        proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        text = proc.stdout + proc.stderr
+        code = proc.returncode
+    except subprocess.TimeoutExpired as err:
+        text = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        text += f"\nwall-clock time-out after {timeout} s\n"
+        code = -1
+    log.write_text(text)
+    passed = code == 0 and PASS_RE.search(text) and not FAIL_RE.search(text)
+    failure = FAIL_RE.search(text)
+    reason = failure.group(2).strip(" :") if failure else f"exit code {code}"
+    return name, tag, bool(passed), reason, log
+
+
+def run_unit(unit_dir, build, timeout):
+    name = unit_dir.name
+    top = f"brc_afd_{name}_tb"
+    flist = unit_dir / f"{top}.f"
+    mdir = build / name
+    mdir.mkdir(parents=True, exist_ok=True)
+    log = mdir / "run.log"
+    vcmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-Wno-UNUSEDPARAM",
+            "--x-initial", "unique", "--x-assign", "unique", "-Irtl/include", "--top-module", top,
+            "-Mdir", str(mdir), "-f", str(flist), "-o", top, "-j", "4", "-CFLAGS", "-O1"]
+    proc = subprocess.run(vcmd, cwd=ROOT, capture_output=True, text=True)
+    if proc.returncode != 0:
+        log.write_text(proc.stdout + proc.stderr)
+        return name, name, False, "build failed", log
+    try:
+        proc = subprocess.run([str(mdir / top), "+verilator+rand+reset+2"], cwd=ROOT,
+                              capture_output=True, text=True, timeout=timeout)
+        text, code = proc.stdout + proc.stderr, proc.returncode
+    except subprocess.TimeoutExpired:
+        text, code = f"wall-clock time-out after {timeout} s\n", -1
+    log.write_text(text)
+    passed = code == 0 and re.search(r"PASSED", text) and not re.search(r"FAILED", text)
+    return name, name, bool(passed), f"exit code {code}", log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", type=pathlib.Path)
+    parser.add_argument("--unit", type=pathlib.Path)
+    parser.add_argument("--build", type=pathlib.Path, required=True)
+    parser.add_argument("--out", type=pathlib.Path)
+    parser.add_argument("--known", type=pathlib.Path, default=ROOT / "dv/tests/known_failures.txt")
+    parser.add_argument("--only", nargs="*")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    known = read_known(args.known)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        if args.list:
+            args.out.mkdir(parents=True, exist_ok=True)
+            runs = [r for r in parse_list(args.list) if not args.only or r[0] in args.only]
+            futures = [pool.submit(run_top, args.build, args.out, r, args.timeout) for r in runs]
+        else:
+            units = sorted(d for d in args.unit.iterdir() if (d / f"brc_afd_{d.name}_tb.f").exists())
+            futures = [pool.submit(run_unit, d, args.build, args.timeout) for d in units]
+        for future in futures:
+            results.append(future.result())
+
+    passed = failed = expected = 0
+    for name, tag, ok, reason, log in results:
+        if ok:
+            passed += 1
+            note = " (listed as a known failure, now passing)" if name in known else ""
+            print(f"PASS  {tag}{note}")
+        elif name in known:
+            expected += 1
+            print(f"KNOWN {tag}: {reason} [known issue: {known[name]}] log {log}")
+        else:
+            failed += 1
+            print(f"FAIL  {tag}: {reason} log {log}")
+    if expected:
+        print(f"{expected} known failures, listed in the known issues of the README")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

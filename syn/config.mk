@@ -1,0 +1,30 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= brc_afd_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export BRC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(BRC_ROOT)/rtl/|p' $(BRC_ROOT)/rtl/brc_afd.f)
+export VERILOG_INCLUDE_DIRS = $(BRC_ROOT)/rtl/include
+export VERILOG_DEFINES = -D BRC_ASAP7_MACROS
+export SDC_FILE = $(BRC_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export ADDER_MAP_FILE :=
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
