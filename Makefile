@@ -53,9 +53,10 @@ test: test-unit test-top
 
 test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
 	$(PYTHON) scripts/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/sim --out $(BUILD)/runs
+	$(PYTHON) scripts/fairness.py $(BUILD)/runs
 
 test-unit:
-	$(PYTHON) scripts/run_tests.py --unit dv/unit --build $(BUILD)/unit
+	$(PYTHON) scripts/run_tests.py --unit dv/unit dv/model --build $(BUILD)/unit
 
 synth:
 	mkdir -p $(BUILD)/syn

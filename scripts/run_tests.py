@@ -60,10 +60,9 @@ def run_top(build, out, run, timeout):
     return name, tag, bool(passed), reason, log
 
 
-def run_unit(unit_dir, build, timeout):
-    name = unit_dir.name
-    top = f"brc_afd_{name}_tb"
-    flist = unit_dir / f"{top}.f"
+def run_unit(flist, build, timeout):
+    name = flist.parent.name
+    top = flist.stem
     mdir = build / name
     mdir.mkdir(parents=True, exist_ok=True)
     log = mdir / "run.log"
@@ -88,7 +87,7 @@ def run_unit(unit_dir, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", type=pathlib.Path)
-    parser.add_argument("--unit", type=pathlib.Path)
+    parser.add_argument("--unit", type=pathlib.Path, nargs="*")
     parser.add_argument("--build", type=pathlib.Path, required=True)
     parser.add_argument("--out", type=pathlib.Path)
     parser.add_argument("--known", type=pathlib.Path, default=ROOT / "dv/tests/known_failures.txt")
@@ -105,8 +104,8 @@ def main():
             runs = [r for r in parse_list(args.list) if not args.only or r[0] in args.only]
             futures = [pool.submit(run_top, args.build, args.out, r, args.timeout) for r in runs]
         else:
-            units = sorted(d for d in args.unit.iterdir() if (d / f"brc_afd_{d.name}_tb.f").exists())
-            futures = [pool.submit(run_unit, d, args.build, args.timeout) for d in units]
+            lists = [f for d in args.unit for f in sorted(d.glob("*/*.f"))]
+            futures = [pool.submit(run_unit, f, args.build, args.timeout) for f in lists]
         for future in futures:
             results.append(future.result())
 

@@ -1,0 +1,446 @@
+Bracciano-AFD verification plan
+===============================
+
+The block is verified at its ports against one transaction-level reference
+model written from the interface specification (``doc/interface.rst``). The
+model predicts every verdict, every register read and every table command
+result bit-exactly from the port activity of each cycle, so a top-level test
+needs no expected values of its own beyond the conditions it was written to
+reach. Assertions in bound checkers watch the units from inside, the two
+hardest units have their own testbenches, and four experiments measure the
+fairness targets of the requirements on the same testbench.
+
+Reference model
+---------------
+
+The model (``dv/model/brc_afd_model_pkg.sv``, class ``brc_afd_model``) is
+stepped once per cycle with what the ports carried in that cycle: whether a
+descriptor was accepted and its fields, ``q_depth``, and the APB access whose
+operation is carried out in the cycle. It holds the state that the
+specification makes observable:
+
+* both configuration banks, the commit and its refill at b+13, and the static
+  registers;
+* the window counter, the epoch and the window shifts kc and kp;
+* the queue average, update counter and AR of every class;
+* the LFSR, advanced 16 steps per accepted descriptor and reloaded by a seed
+  write;
+* the flow table of 4,096 sets of four ways with the keyed Feistel hash, the
+  per-class shared entries and the eight flush marks;
+* the waiting table command and flush marker, their slot rules and forced
+  slots, and the init sweep;
+* the per-class statistics counters and the snapshot.
+
+Epochs are kept as absolute window numbers, so no stored epoch can alias the
+current one. The block reaches the same result through the scrub sweep.
+Because the flush and scrub sweeps change no verdict, the model does not visit
+sets for them and keeps only the bounds of their timing. The init sweep has a
+fixed timing, which the model follows, and clears the table when it starts.
+
+For each accepted descriptor the model queues a prediction that holds admit,
+shared, flow index, class and generation, and also R, C, Aprev and Acur. For
+each APB access it gives the read data, a mask of the bits that the
+specification fixes, and ``pslverr``. The raw fields of an entry that is not
+live are outside the mask, because the sweeps rewrite them at times that
+depend on idle slots. Where the specification bounds a time without fixing it
+(the end of a flush sweep), the model accepts either outcome inside the bound.
+
+The model has a self-test of its own (``dv/model/selftest``) with worked
+cases of the hash, the LFSR, the rollover, the drop rule, table commands, a
+commit, the register map and a snapshot.
+
+Testbench
+---------
+
+The top-level testbench (``dv/tb/brc_afd_tb.sv`` and
+``dv/tb/brc_afd_tb_pkg.sv``) instantiates ``brc_afd_top`` with a 384 MHz clock
+and an environment that is called at every rising edge with the ports of the
+cycle that has just ended. The environment steps the model, checks the
+outputs and plans the inputs of the next cycle, which the testbench drives
+with nonblocking assignments.
+
+================== ===========================================================
+Component          Behaviour
+================== ===========================================================
+Descriptor driver  Offers what the stimulus object returns and holds it until
+                   it is accepted. Between offers the fields are random.
+Stimulus           A ``brc_afd_stim`` object. ``next`` is called in every cycle
+                   in which the driver is free; ``on_verdict`` is called for
+                   every verdict transferred, with its descriptor's fields.
+Verdict sink       ``vrd_ready`` always high, random with a given percentage,
+                   in random bursts, or never.
+Egress queue       FIFO of admitted packets in verdict order, drained at
+                   3125/48 bytes (200 Gb/s) per cycle. Its per-class depth,
+                   saturated at 2^24 - 1, drives ``q_depth``. A test can force
+                   the depth of any class.
+APB host           Runs queued accesses, optionally with an exact setup cycle,
+                   and returns data, ``pslverr`` and the completion cycle.
+Reset driver       Holds ``rst_n`` low for a chosen number of cycles at any
+                   time, also in mid-traffic.
+Window mirror      Follows the window length, boundaries and generation from
+                   the APB writes, so that tests can wait for a window.
+================== ===========================================================
+
+Scoreboard
+~~~~~~~~~~
+
+Every check below runs in every test.
+
+============================= ================================================
+Check                         Rule
+============================= ================================================
+Verdict content               admit, shared, flow, class and generation equal
+                              the model's prediction for the oldest descriptor
+                              without a verdict
+Verdict order and count       one verdict per accepted descriptor, in
+                              acceptance order; at the end of a test every
+                              accepted descriptor has a verdict or was
+                              discarded by a reset, and every prediction was
+                              used
+Latency                       a verdict is offered exactly in cycle t+13, or
+                              in the cycle after the previous transfer; no
+                              verdict is offered without a descriptor
+Allotment                     a descriptor with R <= Aprev and C <= Acur is
+                              never dropped
+Shared index                  a shared verdict carries its class as the flow
+                              index
+Credits                       ``desc_ready`` is low when 32 verdicts are
+                              outstanding
+Init sweep                    ``desc_ready`` is low from the sweep request to
+                              its last visit
+Forced slots                  every other cycle with ``desc_ready`` low is
+                              counted and its cycle kept for the tests
+APB                           completion exactly one cycle after the first
+                              access cycle, data equal to the model under its
+                              mask, ``pslverr`` as predicted, ``prdata`` zero
+                              on error
+Reset                         ``desc_ready``, ``vrd_valid``, ``apb_pready``
+                              and ``apb_pslverr`` low in reset
+Watchdog                      each test has a cycle budget
+============================= ================================================
+
+The invariants of the requirements are covered as follows. Loss, duplication
+and reordering of descriptors are caught by the order and count checks. The
+byte counts of a flow are kept by the model with the rollover rule and reach
+the ports through every drop decision and through ``CMD_RES_CT`` and
+``CMD_RES_CPREV``, which the tests read back. A flow within its allotment is
+never dropped by the allotment check, which also covers the floor, because
+Aprev and Acur already include it. ``vrd_gen`` and every bank field that the
+decision used come from the bank the model stamped on the descriptor, so a
+verdict that mixed two generations differs from the prediction.
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+``make test`` builds the testbench twice, with ``EPOCH_W`` of 12 and of 6, and
+runs the list ``dv/tests/tests.txt``. Each line names a test, the epoch width
+of the build and a seed, optionally followed by plusargs. Every run starts
+from random initial state (``+verilator+rand+reset+2``) with assertions on,
+and writes its log and any experiment files into ``build/runs``. A test
+passes when it prints ``TEST name PASSED`` and exits with status zero.
+
+Top-level tests
+---------------
+
+The functional tests are in ``dv/tests/brc_afd_tests_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Drives
+     - Checks beyond the scoreboard
+   * - ``smoke``
+     - 200 random flows at full load after the init sweep
+     - ``ID`` value, no forced slot
+   * - ``rand_mix``
+     - random flows of all classes at full load across the first rollover,
+       with snapshots read under traffic
+     - a rollover is reached, no forced slot
+   * - ``rand_mix_bp``
+     - random flows with a random and then bursty verdict sink
+     - the credits run out at least once
+   * - ``same_flow_rollover``
+     - one flow in every cycle across a rollover with a commit and a plain
+       rollover
+     - window mirror in step, no forced slot
+   * - ``alt_flows_set``
+     - flows of one set on alternate cycles, the same tags in another class,
+       then five flows of one set in turn
+     - verdicts charged to a shared entry, no forced slot
+   * - ``insert_hit``
+     - new flows followed at once by hits, and deletes landing among
+       descriptors of the same flow still in the pipeline
+     - command results
+   * - ``full_set_shared``
+     - full sets whose further flows fall back to the shared entries
+     - verdicts charged to a shared entry, no forced slot
+   * - ``commit_rollover``
+     - commit requests completing in a boundary cycle and one cycle after
+       one, and a commit lowering ``ARMAX``
+     - generation and window length after each commit, ``STATUS``, AR within
+       the new limit
+   * - ``commit_tw_weights``
+     - commits changing T_w up and down, weights, floors and profiles under
+       traffic of installed flows
+     - window length after each commit
+   * - ``backpressure``
+     - bursty, random and absent verdict ready
+     - exactly 32 verdicts outstanding when ready stays low, credits run out
+   * - ``reset_traffic``
+     - resets under traffic, with a descriptor and an access in the first
+       cycle after reset and after the init sweep
+     - completion cycle of the first access, ``INIT_BUSY`` at the end of the
+       sweep, first acceptance in cycle 4,104, ``LFSR_SEED`` back at its reset
+       value
+   * - ``table_cmds``
+     - every table command, with failures, eviction by install and an
+       all-pinned set
+     - ``DONE``, ``FAIL``, ``HIT`` and ``FLOW`` of each command, refusal of a
+       command while one is busy
+   * - ``flush_traffic``
+     - flush under traffic, a descriptor right after the marker, a pinned
+       flow across two flushes, then unpinned
+     - marker started within 32 cycles, second flush refused while the first
+       runs, pinned flow kept, unpinned flow gone after a flush
+   * - ``aging_scrub_fast``, ``aging_scrub_slow``
+     - flows returning after AGE_LIMIT - 1, AGE_LIMIT and more windows, with
+       a scrub pass every 16 windows or the reset setting
+     - pinned flow kept; verdicts equal to those of the model, which has no
+       scrub
+   * - ``epoch_wrap``
+     - shared entries and pinned flows idle across the epoch wrap (build with
+       ``EPOCH_W`` = 6)
+     - verdicts charged to shared entries after the wrap
+   * - ``ar_recover``
+     - queue depth forced to saturation, then to zero
+     - AR reaches ``ARMIN``, then climbs back to ``ARMAX``
+   * - ``age_limit_init``
+     - out-of-range and partial ``AGE_LIMIT`` writes, an ``AGE_LIMIT`` write
+       and hash key writes, with a command waiting for the sweep
+     - refused writes, ``INIT_BUSY``, the forced slot of the waiting command
+       straight after the sweep
+   * - ``ar_limits_commit``
+     - a commit lowering ``ARMAX`` and raising ``ARMIN`` with congested and
+       idle classes
+     - every AR clamped to the new limits at the commit
+   * - ``ct_saturation``
+     - maximum-length descriptors of one flow at T_w = 2^20
+     - ``ct`` read back at 2^28 - 1
+   * - ``shadow_poll``
+     - shadow writes and ``STATUS`` reads back to back around a commit, with
+       descriptors of the edited profiles in flight
+     - refusal exactly from the request to b+13, ``COMMIT_PENDING`` over the
+       same cycles
+   * - ``apb_errors``
+     - every APB error case and every register after reset (builds with
+       ``EPOCH_W`` of 12 and 6)
+     - reset values, ``pslverr`` on each error
+   * - ``forced_slot``
+     - table commands and a flush marker under saturating traffic
+     - exactly one forced slot within 32 cycles of each request, marker
+       before a command waiting with it
+   * - ``drop_c_alternate``
+     - one flow far above its share, sending only in alternate windows
+     - offered bytes above ten allotments and admitted bytes below six in
+       each sending window
+   * - ``rand_ops``
+     - random traffic with fresh flows and zero and jumbo lengths, and at
+       random: commands, flushes, shadow writes and commits, seed writes,
+       snapshots, forced queue depths, sink modes, ``AGE_LIMIT`` writes and
+       resets
+     - scoreboard only
+   * - ``exp_sixteen``, ``exp_unresponsive``, ``exp_weighted``,
+       ``exp_commit``
+     - see `Experiments`_
+     - fairness targets, see `Experiments`_
+
+Experiments
+-----------
+
+The experiments reproduce section 3.3 of "A Buffer Management Mechanism for
+Achieving Approximately Fair Bandwidth Allocation in High-Speed Networks",
+scaled to the 200 Gb/s drain of the egress queue model. They are in
+``dv/tb/brc_afd_traffic_pkg.sv`` with the traffic sources, and run in CI from
+the same test list as the functional tests, under the same scoreboard.
+
+Sources
+~~~~~~~
+
+A constant-rate source sends packets of a fixed length at a fixed mean rate
+from a random phase. It keeps its schedule when the port is busy and catches
+up afterwards, so that its mean rate is exact. It ignores drops.
+
+An AIMD source is a window-based sender in congestion avoidance. It starts
+with a window of ten segments of 1,000 bytes and is paced at 200 Gb/s. An
+admitted packet is acknowledged 4,096 cycles (10.7 us) after it has left the
+egress queue, and the window then grows by one segment squared over the
+window. A drop is reported 4,096 cycles after its verdict and halves the
+window, down to two segments. Losses of packets sent before the last halving
+belong to the same loss event and are ignored.
+
+A merging stimulus serves all sources of an experiment. In every cycle the
+source that has waited longest is offered, with ties taken in rotation. The
+stimulus keeps a shadow of the egress queue to give each admitted packet its
+departure time, and writes every verdict to a CSV file.
+
+Settings
+~~~~~~~~
+
+The register values below are written to the shadow bank and committed before
+any traffic starts, and the sources start with the first window of the new
+generation. All flows are in class 0. Floors are zero in every profile.
+
+================ ============ ===================================================
+Register         Value        Reason
+================ ============ ===================================================
+``WIN_CFG.K``    14           T_w = 2^14 cycles, 30 windows in about 500,000
+                              cycles
+``TUPD_CFG``     1,024        16 updates per window and four per AIMD round
+                              trip, so AR moves little before the sources react
+``AVG_SH``       8            the average follows the queue over 256 cycles,
+                              long against one 1,500-byte packet (23 cycles at
+                              the drain rate) and short against ``TUPD``
+``DEC_SH``       4            a step of 1/16; AR falls from the line rate to the
+                              fair share of sixteen flows in 43 updates (under
+                              three windows)
+``INC_SH``       5            a step of 1/32, half the decrease, so that AR
+                              rises gently into a queue that has just drained
+``QMIN``         65,536       about 1,000 cycles of drain, so the queue does not
+                              empty while AR is one step below balance
+``QMAX``         262,144      about the bandwidth-delay product of the AIMD
+                              round trip (267 KB)
+``ARMIN``        0x0208D5     ``ARMAX`` / 64, the share of 64 equal flows
+``ARMAX``        0x823555     the line rate (reset value), as AR_max is the link
+                              capacity in the paper
+================ ============ ===================================================
+
+The shifts are written as ``CLS_CTRL`` = 0x000845 (default and shared profile
+0). Profile weights are 0x100 (1.0) unless an experiment says otherwise.
+
+Definitions
+~~~~~~~~~~~
+
+Throughput x_i is the rate at which the admitted bytes of flow i leave the
+egress queue, with the queue drained as a fluid at 3125/48 bytes per cycle.
+Windows are the windows of the block, taken from the window mirror, and
+figures are over the last ten windows of the run unless stated. With C the
+drain rate and z_i the ideal throughput of flow i (weighted max-min fair,
+with the offered rate as demand)::
+
+    efficiency     = sum(x_i) / C
+    fairness index = (sum(x_i / z_i))^2 / (N * sum((x_i / z_i)^2))
+
+Each test computes its figures, prints a table of every flow and fails on a
+missed target, so that the simulation result stands alone.
+``scripts/fairness.py`` recomputes the figures in NumPy from the CSV file and
+a JSON file with the windows and flows, both written by the test into the run
+folder, prints one line per experiment and exits non-zero on a missed target
+or a missing or unreadable result::
+
+    python3 scripts/fairness.py build/runs --flows
+
+Experiment list
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 48 34
+
+   * - Test
+     - Traffic
+     - Target
+   * - ``exp_sixteen``
+     - sixteen constant-rate flows, flow i at i times C/16, 1,500-byte
+       packets, 30 windows
+     - fairness index at least 0.97 and efficiency at least 0.95
+   * - ``exp_unresponsive``
+     - one constant-rate flow at the line rate in 1,500-byte packets among
+       fifteen AIMD flows, 30 windows
+     - none; fairness index, efficiency and the unresponsive flow's
+       throughput over its fair share are reported
+   * - ``exp_weighted``
+     - five constant-rate flows pinned by install commands with profiles 1
+       to 5 of weights 1 to 5, each offering twice its weighted share in
+       256-byte packets, 30 windows
+     - every flow within 5% of its weighted share
+   * - ``exp_commit``
+     - the traffic of ``exp_sixteen`` with flows pinned to profile 1 (flows
+       1 to 8) and profile 2 (flows 9 to 16), both of weight 1; after 14
+       windows a commit sets profile 2 to weight 2 and T_w to 2^15; then 10
+       windows of 2^15
+     - fairness index at least 0.97, against the new weighted shares, in
+       every window from the eighth after the commit on
+
+The packets of ``exp_weighted`` are small because a random drop makes the
+admitted bytes of a flow over ten windows binomial. At the line rate in
+1,500-byte packets the standard deviation for the weight-1 flow would be
+4.4% of its share, close to the tolerance. Offering twice the share in
+256-byte packets brings it to 1.3%.
+
+The verdicts of the experiments are fixed by the specification and compared
+with the model one by one, so a block that passes the scoreboard also
+reproduces the figures exactly. The AIMD sources react to those verdicts
+only, so ``exp_unresponsive`` is deterministic as well.
+
+Cover points
+------------
+
+The bound checkers in ``dv/checkers`` hold the following cover points.
+
+=========================== ===================================================
+Checker                     Event
+=========================== ===================================================
+``brc_afd_config_chk``      commit carried out in the completion cycle of its
+                            request; shadow write refused while a commit is
+                            pending; bank refill; table command result
+``brc_afd_sched_chk``       init sweep restarted by a second request; command
+                            forced after waiting 32 cycles; all 32 credits in
+                            use
+``brc_afd_meter_chk``       window boundary; boundary with a change of window
+                            length; epoch wrap
+``brc_afd_fairshare_chk``   AR at ``ARMIN`` and at ``ARMAX`` in an update
+                            cycle, per class; update cycle that is also a
+                            commit cycle
+``brc_afd_store_chk``       forwarding from each history age, 0 to 5
+``brc_afd_decide_chk``      verdict held by ``vrd_ready`` low; drop; a
+                            descriptor over its allotment admitted by the
+                            random sample
+``brc_afd_counters_chk``    snapshot of a class in a cycle in which its
+                            counters update
+``brc_fifo_chk``            FIFO full; pop while full
+=========================== ===================================================
+
+Several tests also check that they reached their condition, for example a
+credit stall, a verdict charged to a shared entry or a forced slot, and fail
+otherwise.
+
+Unit testbenches and proofs
+---------------------------
+
+The flow state store and the flow lookup have testbenches of their own in
+``dv/unit``, run by ``make test-unit``. The store testbench drives operations
+from S3 to S8 on the simulation models of the SRAM and register file macros,
+with colliding sets and a reset in mid-traffic, and checks the row seen in S6
+against the youngest older update. The lookup testbench drives stamped
+operations against a model of the store and checks its results and the final
+table against a reference of its own. The FIFO of the verdict stream is
+proved with SymbiYosys for depths 2 to 5 and 32 (``formal/brc_fifo.sby``).
+
+Not yet covered
+---------------
+
+* The experiments use one class and T_w = 2^14 (2^15 after the commit of
+  ``exp_commit``). Several classes sharing the queue, and longer windows, are
+  not measured.
+* Floors are zero in every experiment. The minimum-rate protection is
+  checked bit by bit by the scoreboard in the functional tests, but no
+  experiment measures the throughput it protects.
+* ``exp_weighted`` uses constant-rate sources. Weighted AIMD sources, as in
+  section 3.3.3 of the paper, are not run.
+* The scrub pass that falls behind its deadline and forces every fourth cycle
+  is not aimed at by any test.
+* No coverage run exists yet, so neither the cover points above nor line
+  and branch coverage are collected.
+* No test runs the synthesized netlist.

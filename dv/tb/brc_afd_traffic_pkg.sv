@@ -1,0 +1,797 @@
+package brc_afd_traffic_pkg;
+  import brc_afd_tb_pkg::*;
+
+  // classes share one file, and base-class hooks leave some arguments unused
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // egress drain of 25e9 / 384e6 bytes per cycle
+  localparam real LINK_BYTES = 3125.0 / 48.0;
+  localparam real NEVER = 1.0e30;
+
+  virtual class brc_afd_source;
+    string           name;
+    bit [63:0]       sig;
+    bit [2:0]        cls;
+    real             weight = 1.0;
+    // offered rate in bytes per cycle, or zero for a source that takes whatever it is given
+    real             demand;
+    longint unsigned sent_bytes;
+    longint unsigned sent_packets;
+    longint unsigned admitted_bytes;
+    longint unsigned dropped_packets;
+
+    // earliest cycle at which the source wants to send, or NEVER while it is held back
+    pure virtual function real due(longint unsigned cycle);
+
+    pure virtual function bit [13:0] send(longint unsigned cycle);
+
+    // depart is the cycle at which an admitted packet has left the egress queue
+    virtual function void verdict(longint unsigned cycle, bit admit, bit [13:0] len, real depart);
+    endfunction
+
+    virtual function string kind();
+      return "cbr";
+    endfunction
+
+    function void count_send(bit [13:0] len);
+      sent_bytes += 64'(len);
+      sent_packets++;
+    endfunction
+
+    function void count_verdict(bit admit, bit [13:0] len);
+      if (admit) admitted_bytes += 64'(len);
+      else dropped_packets++;
+    endfunction
+  endclass
+
+  // constant bit rate, deaf to drops
+  class brc_afd_cbr_source extends brc_afd_source;
+    real         rate;
+    int unsigned length;
+    real         next_at;
+
+    function new(string flow_name, bit [63:0] flow_sig, bit [2:0] flow_cls, real bytes_per_cycle,
+                 int unsigned bytes, real start);
+      name = flow_name;
+      sig = flow_sig;
+      cls = flow_cls;
+      rate = bytes_per_cycle;
+      demand = bytes_per_cycle;
+      length = bytes;
+      next_at = start;
+    endfunction
+
+    virtual function real due(longint unsigned cycle);
+      return next_at;
+    endfunction
+
+    // a late source keeps its schedule and catches up, so that its mean rate stays exact
+    virtual function bit [13:0] send(longint unsigned cycle);
+      next_at += real'(length) / rate;
+      count_send(14'(length));
+      return 14'(length);
+    endfunction
+
+    virtual function void verdict(longint unsigned cycle, bit admit, bit [13:0] len, real depart);
+      count_verdict(admit, len);
+    endfunction
+  endclass
+
+  // Window-based AIMD sender in congestion avoidance. An admitted packet is acknowledged delay cycles
+  // after it has left the egress queue, a dropped one is reported delay cycles after its verdict.
+  // One loss event halves the window once: losses of packets sent before the last cut are ignored.
+  class brc_afd_aimd_source extends brc_afd_source;
+    int unsigned     mss;
+    longint unsigned delay;
+    real             cwnd;
+    real             inflight;
+    real             paced_at;
+    longint          cut_at = -1;
+    int unsigned     halvings;
+    real             cwnd_min = NEVER;
+    real             cwnd_max;
+    longint unsigned outstanding[$];
+    longint unsigned ack_at[$];
+    longint unsigned loss_at[$];
+    longint unsigned loss_sent[$];
+
+    function new(string flow_name, bit [63:0] flow_sig, bit [2:0] flow_cls, int unsigned segment,
+                 longint unsigned reaction_delay, int unsigned initial_segments, real start);
+      name = flow_name;
+      sig = flow_sig;
+      cls = flow_cls;
+      mss = segment;
+      delay = reaction_delay;
+      cwnd = real'(initial_segments * segment);
+      paced_at = start;
+    endfunction
+
+    virtual function string kind();
+      return "aimd";
+    endfunction
+
+    // acknowledgements and losses due by this cycle, oldest first
+    function void settle(longint unsigned cycle);
+      forever begin
+        bit ack_first;
+        bit ack_ready;
+        bit loss_ready;
+        ack_ready = ack_at.size() != 0 && ack_at[0] <= cycle;
+        loss_ready = loss_at.size() != 0 && loss_at[0] <= cycle;
+        if (!ack_ready && !loss_ready) break;
+        ack_first = ack_ready && (!loss_ready || ack_at[0] <= loss_at[0]);
+        inflight -= real'(mss);
+        if (ack_first) begin
+          void'(ack_at.pop_front());
+          cwnd += real'(mss) * real'(mss) / cwnd;
+        end else begin
+          longint unsigned at;
+          longint unsigned sent;
+          at = loss_at.pop_front();
+          sent = loss_sent.pop_front();
+          if (longint'(sent) > cut_at) begin
+            cwnd = cwnd / 2.0;
+            if (cwnd < 2.0 * real'(mss)) cwnd = 2.0 * real'(mss);
+            cut_at = longint'(at);
+            halvings++;
+          end
+        end
+        if (cwnd > cwnd_max) cwnd_max = cwnd;
+        if (halvings != 0 && cwnd < cwnd_min) cwnd_min = cwnd;
+      end
+    endfunction
+
+    // paced at the line rate of its own host link
+    virtual function real due(longint unsigned cycle);
+      settle(cycle);
+      if (inflight + real'(mss) > cwnd) return NEVER;
+      return (paced_at > real'(cycle)) ? paced_at : real'(cycle);
+    endfunction
+
+    virtual function bit [13:0] send(longint unsigned cycle);
+      inflight += real'(mss);
+      outstanding.push_back(cycle);
+      paced_at = real'(cycle) + real'(mss) / LINK_BYTES;
+      count_send(14'(mss));
+      return 14'(mss);
+    endfunction
+
+    virtual function void verdict(longint unsigned cycle, bit admit, bit [13:0] len, real depart);
+      longint unsigned sent;
+      sent = outstanding.pop_front();
+      count_verdict(admit, len);
+      if (admit) begin
+        ack_at.push_back(longint'($ceil(depart)) + delay);
+      end else begin
+        loss_at.push_back(cycle + delay);
+        loss_sent.push_back(sent);
+      end
+    endfunction
+  endclass
+
+  // One descriptor stream from many sources: the source that has waited longest goes first, ties in
+  // rotation. Every verdict is passed back to its source, logged, and, when admitted, placed in a
+  // shadow of the egress queue that gives its departure time.
+  class brc_afd_merge_stim extends brc_afd_stim;
+    brc_afd_source   sources[$];
+    int              index_of[bit [66:0]];
+    bit              enabled = 0;
+    int unsigned     rotate;
+    real             busy_until;
+    int              log_fd;
+    longint unsigned verdicts;
+    longint unsigned shared_verdicts;
+    longint unsigned foreign_verdicts;
+
+    // admitted packets in departure order
+    int              dep_flow[$];
+    real             dep_end[$];
+    int unsigned     dep_len[$];
+
+    function void add(brc_afd_source s);
+      index_of[{s.cls, s.sig}] = sources.size();
+      sources.push_back(s);
+    endfunction
+
+    function void open_log(string path);
+      log_fd = $fopen(path, "w");
+      if (log_fd == 0) $display("WARNING cannot open %s", path);
+      else $fdisplay(log_fd, "cycle,sig,class,len,admit,shared,flow");
+    endfunction
+
+    function void close_log();
+      if (log_fd != 0) $fclose(log_fd);
+      log_fd = 0;
+    endfunction
+
+    virtual function bit next(longint unsigned cycle, output bit [63:0] sig, output bit [2:0] cls,
+                              output bit [13:0] len);
+      int  pick;
+      real best;
+      sig = '0;
+      cls = '0;
+      len = '0;
+      if (!enabled || sources.size() == 0) return 0;
+
+      pick = -1;
+      best = NEVER;
+      for (int k = 0; k < sources.size(); k++) begin
+        int  i;
+        real d;
+        i = int'((rotate + 32'(k)) % 32'(sources.size()));
+        d = sources[i].due(cycle);
+        if (d <= real'(cycle) && d < best) begin
+          best = d;
+          pick = i;
+        end
+      end
+      if (pick < 0) return 0;
+
+      rotate = 32'(pick + 1) % 32'(sources.size());
+      sig = sources[pick].sig;
+      cls = sources[pick].cls;
+      len = sources[pick].send(cycle);
+      return 1;
+    endfunction
+
+    virtual function void on_verdict(longint unsigned cycle, bit [63:0] sig, bit [2:0] cls, bit [13:0] len,
+                                     bit admit, bit shared, bit [13:0] flow);
+      int  i;
+      real depart;
+      verdicts++;
+      if (shared) shared_verdicts++;
+      if (log_fd != 0) $fdisplay(log_fd, "%0d,%016h,%0d,%0d,%0d,%0d,%0d", cycle, sig, cls, len, admit, shared, flow);
+      if (!index_of.exists({cls, sig})) begin
+        foreign_verdicts++;
+        return;
+      end
+      i = index_of[{cls, sig}];
+
+      depart = 0.0;
+      if (admit && len != 0) begin
+        if (busy_until < real'(cycle)) busy_until = real'(cycle);
+        busy_until += real'(len) / LINK_BYTES;
+        depart = busy_until;
+        dep_flow.push_back(i);
+        dep_end.push_back(depart);
+        dep_len.push_back(32'(len));
+      end
+      sources[i].verdict(cycle, admit, len, depart);
+    endfunction
+
+    // bytes of each source that left the queue in cycles [from, to), the drain being a fluid
+    function void departed(real from, real to, ref real bytes[]);
+      bytes = new[sources.size()];
+      foreach (bytes[i]) bytes[i] = 0.0;
+      foreach (dep_end[k]) begin
+        real s;
+        real e;
+        e = dep_end[k];
+        s = e - real'(dep_len[k]) / LINK_BYTES;
+        if (s < from) s = from;
+        if (e > to) e = to;
+        if (e > s) bytes[dep_flow[k]] += (e - s) * LINK_BYTES;
+      end
+    endfunction
+  endclass
+
+  // weighted max-min fair shares by water filling; a demand of zero is unlimited
+  function automatic void maxmin_shares(real demand[], real weight[], real capacity, ref real share[]);
+    bit  fixed[];
+    real left;
+    int  open;
+    share = new[demand.size()];
+    fixed = new[demand.size()];
+    left = capacity;
+    open = demand.size();
+    while (open > 0) begin
+      real wsum;
+      real level;
+      bit  any;
+      wsum = 0.0;
+      foreach (demand[i]) if (!fixed[i]) wsum += weight[i];
+      level = left / wsum;
+      any = 0;
+      foreach (demand[i]) begin
+        if (!fixed[i] && demand[i] > 0.0 && demand[i] <= level * weight[i]) begin
+          share[i] = demand[i];
+          fixed[i] = 1;
+          left -= demand[i];
+          open--;
+          any = 1;
+        end
+      end
+      if (!any) begin
+        foreach (demand[i]) if (!fixed[i]) share[i] = level * weight[i];
+        open = 0;
+      end
+    end
+  endfunction
+
+  function automatic real jain_index(real x[], real z[]);
+    real s;
+    real q;
+    s = 0.0;
+    q = 0.0;
+    foreach (x[i]) begin
+      s += x[i] / z[i];
+      q += (x[i] / z[i]) * (x[i] / z[i]);
+    end
+    return (q == 0.0) ? 0.0 : s * s / (real'(x.size()) * q);
+  endfunction
+
+  // controller settings written to the shadow bank of one class
+  typedef struct {
+    int unsigned k;
+    int unsigned tupd;
+    int unsigned qmin;
+    int unsigned qmax;
+    int unsigned armin;
+    int unsigned armax;
+    int unsigned inc_sh;
+    int unsigned dec_sh;
+    int unsigned avg_sh;
+  } afd_ctrl_t;
+
+  function automatic afd_ctrl_t experiment_ctrl();
+    afd_ctrl_t c;
+    c.k = 14;
+    c.tupd = 1024;
+    c.qmin = 64 * 1024;
+    c.qmax = 256 * 1024;
+    c.armax = 32'h82_3555;
+    c.armin = c.armax / 64;
+    c.inc_sh = 5;
+    c.dec_sh = 4;
+    c.avg_sh = 8;
+    return c;
+  endfunction
+
+  // Common frame of the experiments: controller settings and profiles are committed before any traffic,
+  // the flows run for a number of windows, and throughput is the departure of admitted bytes from the
+  // egress queue.
+  virtual class brc_afd_exp extends brc_afd_test;
+    brc_afd_merge_stim merge;
+    brc_afd_rng        rng;
+    afd_ctrl_t         ctrl;
+    int unsigned       windows = 30;
+    int unsigned       measured = 10;
+    int unsigned       traffic_class = 0;
+    longint unsigned   first_window;
+    real               traffic_start;
+    string             log_dir = ".";
+    int                commit_window = -1;
+    real               weight_after[];
+
+    function new(string test_name);
+      super.new(test_name);
+      merge = new();
+      ctrl = experiment_ctrl();
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 65_536 + 64'(windows) * (64'd1 << ctrl.k) + 60_000;
+    endfunction
+
+    pure virtual function void build_sources();
+    pure virtual task run_traffic();
+
+    // profiles and pinned flows of the experiment, after the init sweep
+    virtual task install();
+    endtask
+
+    virtual task write_profiles();
+    endtask
+
+    function bit [31:0] cls_ctrl_word();
+      return 32'(ctrl.inc_sh) | (32'(ctrl.dec_sh) << 4) | (32'(ctrl.avg_sh) << 8);
+    endfunction
+
+    task write_ctrl();
+      int c;
+      c = int'(traffic_class);
+      write_expect(TB_WIN_CFG, ctrl.k);
+      write_expect(TB_TUPD_CFG, ctrl.tupd);
+      write_expect(cls_reg(c, TB_CLS_QMIN), ctrl.qmin);
+      write_expect(cls_reg(c, TB_CLS_QMAX), ctrl.qmax);
+      write_expect(cls_reg(c, TB_CLS_ARMIN), ctrl.armin);
+      write_expect(cls_reg(c, TB_CLS_ARMAX), ctrl.armax);
+      write_expect(cls_reg(c, TB_CLS_CTRL), cls_ctrl_word());
+    endtask
+
+    // a cast inside the index trips Verilator, so the index is computed first
+    function longint unsigned window_start(longint unsigned w);
+      int i;
+      i = int'(first_window + w);
+      return env.boundaries[i] + 1;
+    endfunction
+
+    function longint unsigned window_end(longint unsigned w);
+      int i;
+      i = int'(first_window + w + 1);
+      return env.boundaries[i] + 1;
+    endfunction
+
+    task wait_windows(longint unsigned n);
+      wait_window(first_window + n + 1);
+    endtask
+
+    // settings, commit, flows, then traffic from the first window of the new generation
+    virtual task body();
+      string path;
+      rng = new(seed * 7 + 3);
+      void'($value$plusargs("LOGDIR=%s", log_dir));
+      path = $sformatf("%s/%s_s%0d", log_dir, name, seed);
+      write_placeholder({path, ".json"});
+      wait_t0();
+      write_ctrl();
+      write_profiles();
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      build_sources();
+      install();
+      while (env.gen == 0) tick();
+      first_window = window_index() - 1;
+      traffic_start = real'(window_start(0));
+      check(real'(env.tcycle) < traffic_start + 64.0, "flows not ready at the commit");
+      foreach (merge.sources[i]) begin
+        brc_afd_cbr_source cbr;
+        brc_afd_aimd_source aimd;
+        if ($cast(cbr, merge.sources[i])) cbr.next_at += traffic_start;
+        if ($cast(aimd, merge.sources[i])) aimd.paced_at += traffic_start;
+      end
+
+      merge.open_log({path, ".csv"});
+      merge.enabled = 1;
+      set_stim(merge);
+      run_traffic();
+      merge.enabled = 0;
+      merge.close_log();
+      if (merge.shared_verdicts != 0)
+        fail($sformatf("%0d verdicts charged to a shared entry; the experiment needs a table entry per flow",
+                       merge.shared_verdicts));
+      if (merge.foreign_verdicts != 0) fail("verdicts of descriptors that no source sent");
+      write_setup({path, ".json"});
+    endtask
+
+    // throughput of every source in bytes per cycle over windows [w0, w1]
+    function void throughput(longint unsigned w0, longint unsigned w1, ref real x[]);
+      real from;
+      real to;
+      from = real'(window_start(w0));
+      to = real'(window_end(w1));
+      merge.departed(from, to, x);
+      foreach (x[i]) x[i] = x[i] / (to - from);
+    endfunction
+
+    function void ideal(bit after_commit, ref real z[]);
+      real d[];
+      real w[];
+      d = new[merge.sources.size()];
+      w = new[merge.sources.size()];
+      foreach (merge.sources[i]) begin
+        d[i] = merge.sources[i].demand;
+        w[i] = (after_commit && weight_after.size() != 0) ? weight_after[i] : merge.sources[i].weight;
+      end
+      maxmin_shares(d, w, LINK_BYTES, z);
+    endfunction
+
+    function real efficiency(real x[]);
+      real s;
+      s = 0.0;
+      foreach (x[i]) s += x[i];
+      return s / LINK_BYTES;
+    endfunction
+
+    function void print_flows(real x[], real z[]);
+      $display("EXP %s %-6s %-5s %-16s %7s %9s %9s %9s %7s %8s", name, "flow", "kind", "signature", "weight",
+               "offered", "ideal", "measured", "x/z", "drops");
+      foreach (x[i]) begin
+        brc_afd_source s;
+        s = merge.sources[i];
+        $display("EXP %s %-6s %-5s %016h %7.2f %9.3f %9.3f %9.3f %7.4f %8.0f", name, s.name, s.kind(), s.sig,
+                 (weight_after.size() != 0) ? weight_after[i] : s.weight, s.demand, z[i], x[i], x[i] / z[i],
+                 real'(s.dropped_packets));
+      end
+    endfunction
+
+    // the last measured windows of the run
+    function void last_windows(output real jain, output real eff, ref real x[], ref real z[]);
+      longint unsigned w1;
+      w1 = 64'(windows) - 1;
+      throughput(w1 + 1 - 64'(measured), w1, x);
+      ideal(commit_window >= 0, z);
+      jain = jain_index(x, z);
+      eff = efficiency(x);
+      print_flows(x, z);
+      $display("EXP %s windows %0d..%0d jain %.4f efficiency %.4f", name, w1 + 2 - 64'(measured), w1 + 1, jain, eff);
+    endfunction
+
+    // An interrupted run leaves an empty setup, so that stale results of an earlier run are never read
+    // as this run's.
+    function void write_placeholder(string path);
+      int fd;
+      fd = $fopen(path, "w");
+      if (fd != 0) begin
+        $fdisplay(fd, "{}");
+        $fclose(fd);
+      end
+    endfunction
+
+    // setup for the offline figures: window bounds and flows
+    function void write_setup(string path);
+      int fd;
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        fail($sformatf("cannot open %s", path));
+        return;
+      end
+      $fdisplay(fd, "{");
+      $fdisplay(fd, "  \"test\": \"%s\",", name);
+      $fdisplay(fd, "  \"seed\": %0d,", seed);
+      $fdisplay(fd, "  \"link\": %.9f,", LINK_BYTES);
+      $fdisplay(fd, "  \"measured\": %0d,", measured);
+      $fdisplay(fd, "  \"commit_window\": %0d,", commit_window);
+      $fwrite(fd, "  \"windows\": [");
+      for (longint unsigned w = 0; w < 64'(windows); w++)
+        $fwrite(fd, "%s[%0d, %0d]", (w == 0) ? "" : ", ", window_start(w), window_end(w));
+      $fdisplay(fd, "],");
+      $fdisplay(fd, "  \"flows\": [");
+      foreach (merge.sources[i]) begin
+        brc_afd_source s;
+        s = merge.sources[i];
+        $fdisplay(fd, "    {\"name\": \"%s\", \"sig\": \"%016h\", \"class\": %0d, \"kind\": \"%s\", \"demand\": %.9f, \"weight\": %.6f, \"weight_after\": %.6f}%s",
+                  s.name, s.sig, s.cls, s.kind(), s.demand, s.weight,
+                  (weight_after.size() != 0) ? weight_after[i] : s.weight, (i + 1 == merge.sources.size()) ? "" : ",");
+      end
+      $fdisplay(fd, "  ]");
+      $fdisplay(fd, "}");
+      $fclose(fd);
+    endfunction
+
+    function real random_phase(real span);
+      return span * real'(rng.below(1_000_000)) / 1.0e6;
+    endfunction
+  endclass
+
+  // section 3.3.1: flow i sends at i times the fair share
+  class exp_sixteen extends brc_afd_exp;
+    function new();
+      super.new("exp_sixteen");
+    endfunction
+
+    virtual function void build_sources();
+      for (int i = 1; i <= 16; i++) begin
+        brc_afd_cbr_source s;
+        real rate;
+        rate = real'(i) * LINK_BYTES / 16.0;
+        s = new($sformatf("cbr%0d", i), rng.next64(), 3'(traffic_class), rate, 1500, random_phase(1500.0 / rate));
+        merge.add(s);
+      end
+    endfunction
+
+    virtual task run_traffic();
+      real x[];
+      real z[];
+      real jain;
+      real eff;
+      wait_windows(64'(windows));
+      last_windows(jain, eff, x, z);
+      check(jain >= 0.97, $sformatf("jain index %.4f below 0.97", jain));
+      check(eff >= 0.95, $sformatf("efficiency %.4f below 0.95", eff));
+    endtask
+  endclass
+
+  // section 3.3.2: one line-rate unresponsive flow among fifteen AIMD flows, figures reported only
+  class exp_unresponsive extends brc_afd_exp;
+    longint unsigned reaction_delay = 4096;
+
+    function new();
+      super.new("exp_unresponsive");
+    endfunction
+
+    virtual function void build_sources();
+      brc_afd_cbr_source cbr;
+      cbr = new("udp", rng.next64(), 3'(traffic_class), LINK_BYTES, 1500, random_phase(23.0));
+      merge.add(cbr);
+      for (int i = 1; i <= 15; i++) begin
+        brc_afd_aimd_source s;
+        s = new($sformatf("aimd%0d", i), rng.next64(), 3'(traffic_class), 1000, reaction_delay, 10,
+                random_phase(1000.0));
+        merge.add(s);
+      end
+    endfunction
+
+    virtual task run_traffic();
+      real x[];
+      real z[];
+      real jain;
+      real eff;
+      wait_windows(64'(windows));
+      last_windows(jain, eff, x, z);
+      $display("EXP %s unresponsive share %.4f of its fair share", name, x[0] / z[0]);
+      foreach (merge.sources[i]) begin
+        brc_afd_aimd_source a;
+        if ($cast(a, merge.sources[i]))
+          $display("EXP %s %s halvings %0d cwnd %.0f..%.0f bytes", name, a.name, a.halvings,
+                   (a.halvings == 0) ? 0.0 : a.cwnd_min, a.cwnd_max);
+      end
+    endtask
+  endclass
+
+  // Section 3.3.3: five flows weighted 1:2:3:4:5, each offering twice its weighted share. Small packets
+  // keep the sampling error of random dropping over ten windows (1.3% for the weight-1 flow) well inside
+  // the 5% tolerance. The line variant sends 1500-byte packets at the line rate from every flow, where
+  // that error is about 4.4%.
+  class exp_weighted extends brc_afd_exp;
+    bit line;
+
+    function new(string name = "exp_weighted", bit line = 0);
+      super.new(name);
+      this.line = line;
+    endfunction
+
+    virtual task write_profiles();
+      for (int p = 1; p <= 5; p++) write_expect(prof_reg(p, 0), 32'(p * 256));
+    endtask
+
+    virtual function void build_sources();
+      for (int i = 1; i <= 5; i++) begin
+        brc_afd_cbr_source s;
+        real rate;
+        if (line) begin
+          rate = LINK_BYTES;
+          s = new($sformatf("w%0d", i), rng.next64(), 3'(traffic_class), rate, 1500, random_phase(1500.0 / rate));
+        end else begin
+          rate = 2.0 * real'(i) * LINK_BYTES / 15.0;
+          s = new($sformatf("w%0d", i), rng.next64(), 3'(traffic_class), rate, 256, random_phase(256.0 / rate));
+        end
+        s.weight = real'(i);
+        merge.add(s);
+      end
+    endfunction
+
+    // flow i pinned with profile i
+    virtual task install();
+      bit [31:0] status;
+      foreach (merge.sources[i]) begin
+        command(TB_OP_INSTALL, merge.sources[i].sig, merge.sources[i].cls, 4'(i + 1), 1, 0, status);
+        check(status[1] && !status[2], $sformatf("install of %s failed, status 0x%08h", merge.sources[i].name, status));
+      end
+    endtask
+
+    virtual task run_traffic();
+      real x[];
+      real z[];
+      real jain;
+      real eff;
+      real worst;
+      wait_windows(64'(windows));
+      last_windows(jain, eff, x, z);
+      worst = 0.0;
+      foreach (x[i]) begin
+        real err;
+        err = (x[i] > z[i]) ? x[i] / z[i] - 1.0 : 1.0 - x[i] / z[i];
+        if (err > worst) worst = err;
+      end
+      $display("EXP %s largest deviation from the weighted share %.4f", name, worst);
+      check(worst <= 0.05, $sformatf("a flow is %.2f%% from its weighted share, above 5%%", worst * 100.0));
+    endtask
+  endclass
+
+  // Sixteen-flow load under a commit that raises the weight of flows 9 to 16 to 2 and T_w to 2^15.
+  // Fairness against the new weighted shares must hold from the eighth window after the commit.
+  class exp_commit extends brc_afd_exp;
+    int unsigned old_windows = 14;
+    int unsigned new_windows = 10;
+    int unsigned k_after = 15;
+
+    function new();
+      super.new("exp_commit");
+      windows = old_windows + new_windows;
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 65_536 + 64'(old_windows) * (64'd1 << ctrl.k) + 64'(new_windows) * (64'd1 << k_after) + 60_000;
+    endfunction
+
+    virtual task write_profiles();
+      write_expect(prof_reg(1, 0), 32'h100);
+      write_expect(prof_reg(2, 0), 32'h100);
+    endtask
+
+    virtual function void build_sources();
+      weight_after = new[16];
+      for (int i = 1; i <= 16; i++) begin
+        brc_afd_cbr_source s;
+        real rate;
+        rate = real'(i) * LINK_BYTES / 16.0;
+        s = new($sformatf("cbr%0d", i), rng.next64(), 3'(traffic_class), rate, 1500, random_phase(1500.0 / rate));
+        weight_after[i-1] = (i > 8) ? 2.0 : 1.0;
+        merge.add(s);
+      end
+    endfunction
+
+    virtual task install();
+      bit [31:0] status;
+      foreach (merge.sources[i]) begin
+        command(TB_OP_INSTALL, merge.sources[i].sig, merge.sources[i].cls, (i < 8) ? 4'd1 : 4'd2, 1, 0, status);
+        check(status[1] && !status[2], $sformatf("install of %s failed, status 0x%08h", merge.sources[i].name, status));
+      end
+    endtask
+
+    virtual task run_traffic();
+      real x[];
+      real z[];
+      real jain;
+      real eff;
+      int  back;
+      bit  old_weights;
+
+      // commit requested late in the last old window, carried out at its boundary
+      wait_windows(64'(old_windows) - 1);
+      wait_cycles(4000);
+      set_window(k_after);
+      write_expect(prof_reg(2, 0), 32'h200);
+      write_expect(TB_COMMIT, 1);
+      wait_windows(64'(old_windows));
+      check(env.win_k == k_after, "commit not carried out at the expected boundary");
+      commit_window = int'(old_windows);
+
+      wait_windows(64'(windows));
+      back = -1;
+      $display("EXP %s %-7s %-6s %8s %8s %10s", name, "window", "after", "length", "jain", "efficiency");
+      for (int w = 0; w < int'(windows); w++) begin
+        old_weights = w < int'(old_windows);
+        throughput(64'(w), 64'(w), x);
+        ideal(!old_weights, z);
+        jain = jain_index(x, z);
+        eff = efficiency(x);
+        $display("EXP %s %-7d %-6d %8d %8.4f %10.4f", name, w + 1, old_weights ? 0 : w + 1 - int'(old_windows),
+                 window_end(64'(w)) - window_start(64'(w)), jain, eff);
+        if (!old_weights) begin
+          if (jain < 0.97) back = -1;
+          else if (back < 0) back = w + 1 - int'(old_windows);
+        end
+      end
+      throughput(64'(old_windows), 64'(windows) - 1, x);
+      ideal(1, z);
+      print_flows(x, z);
+
+      if (back < 0) fail("fairness not back to 0.97 by the end of the run");
+      else if (back > 8) fail($sformatf("fairness back to 0.97 only in window %0d after the commit, after the eighth", back));
+      else $display("EXP %s fairness at 0.97 or above from window %0d after the commit on", name, back);
+    endtask
+  endclass
+
+  function automatic brc_afd_test create_test(string name);
+    exp_sixteen      t_sixteen;
+    exp_unresponsive t_unresponsive;
+    exp_weighted     t_weighted;
+    exp_commit       t_commit;
+    case (name)
+      "exp_sixteen": begin
+        t_sixteen = new();
+        return t_sixteen;
+      end
+      "exp_unresponsive": begin
+        t_unresponsive = new();
+        return t_unresponsive;
+      end
+      "exp_weighted": begin
+        t_weighted = new();
+        return t_weighted;
+      end
+      "exp_weighted_line": begin
+        t_weighted = new("exp_weighted_line", 1);
+        return t_weighted;
+      end
+      "exp_commit": begin
+        t_commit = new();
+        return t_commit;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

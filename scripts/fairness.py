@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Jain index and efficiency of the experiments, as defined in section 3.2 of "A Buffer Management
+Mechanism for Achieving Approximately Fair Bandwidth Allocation in High-Speed Networks"."""
+
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+JAIN_MIN = 0.97
+EFFICIENCY_MIN = 0.95
+WEIGHTED_TOLERANCE = 0.05
+COMMIT_WINDOWS = 8
+EXPERIMENTS = ("exp_sixteen", "exp_unresponsive", "exp_weighted", "exp_weighted_line", "exp_commit")
+
+
+def maxmin(demand, weight, capacity):
+    """Weighted max-min fair shares; a demand of zero is unlimited."""
+    demand = np.asarray(demand, dtype=float)
+    weight = np.asarray(weight, dtype=float)
+    share = np.zeros_like(demand)
+    open_ = np.ones(demand.size, dtype=bool)
+    left = capacity
+    while open_.any():
+        level = left / weight[open_].sum()
+        capped = open_ & (demand > 0) & (demand <= level * weight)
+        if not capped.any():
+            share[open_] = level * weight[open_]
+            break
+        share[capped] = demand[capped]
+        left -= demand[capped].sum()
+        open_ &= ~capped
+    return share
+
+
+def jain(x, z):
+    r = np.asarray(x) / np.asarray(z)
+    return float(r.sum() ** 2 / (r.size * (r * r).sum()))
+
+
+def load(json_path):
+    setup = json.loads(json_path.read_text())
+    flows = setup["flows"]
+    index = {(f["sig"].lower(), int(f["class"])): i for i, f in enumerate(flows)}
+    csv_path = json_path.with_suffix(".csv")
+    rows = np.loadtxt(csv_path, delimiter=",", skiprows=1, dtype=str, ndmin=2)
+    if rows.shape[0] == 0:
+        raise ValueError(f"{csv_path}: no verdicts")
+    cycle = rows[:, 0].astype(np.int64)
+    flow = np.array([index.get((s.lower(), int(c)), -1) for s, c in zip(rows[:, 1], rows[:, 2])])
+    length = rows[:, 3].astype(np.int64)
+    admit = rows[:, 4].astype(np.int64) == 1
+    if (flow < 0).any():
+        raise ValueError(f"{csv_path}: {int((flow < 0).sum())} verdicts of unknown flows")
+    if np.any(np.diff(cycle) < 0):
+        raise ValueError(f"{csv_path}: verdicts out of order")
+    return setup, cycle, flow, length, admit
+
+
+# Throughput is the departure of admitted bytes from a FIFO drained at the link rate, rebuilt from the
+# verdicts alone.
+def departures(cycle, length, admit, link):
+    keep = admit & (length > 0)
+    arrive = cycle[keep].astype(float)
+    service = length[keep] / link
+    done = np.cumsum(service)
+    # Lindley recursion end_k = max(arrive_k, end_k-1) + service_k in closed form
+    end = done + np.maximum.accumulate(arrive - (done - service))
+    return keep, end - service, end
+
+
+def window_rates(setup, cycle, flow, length, admit):
+    link = float(setup["link"])
+    keep, start, end = departures(cycle, length, admit, link)
+    who = flow[keep]
+    n = len(setup["flows"])
+    rates = []
+    for a, b in setup["windows"]:
+        overlap = np.clip(np.minimum(end, b) - np.maximum(start, a), 0.0, None) * link
+        rates.append(np.bincount(who, weights=overlap, minlength=n) / (b - a))
+    return np.array(rates)
+
+
+def span_rate(setup, rates, first, last):
+    lengths = np.array([b - a for a, b in setup["windows"]], dtype=float)[first:last + 1]
+    return (rates[first:last + 1] * lengths[:, None]).sum(axis=0) / lengths.sum()
+
+
+def ideal(setup, after_commit):
+    key = "weight_after" if after_commit else "weight"
+    flows = setup["flows"]
+    return maxmin([f["demand"] for f in flows], [f[key] for f in flows], float(setup["link"]))
+
+
+def evaluate(json_path):
+    setup, cycle, flow, length, admit = load(json_path)
+    rates = window_rates(setup, cycle, flow, length, admit)
+    link = float(setup["link"])
+    test = setup["test"]
+    nwin = len(setup["windows"])
+    commit = int(setup.get("commit_window", -1))
+    first = nwin - int(setup["measured"])
+    x = span_rate(setup, rates, first, nwin - 1)
+    z = ideal(setup, commit >= 0)
+    fi = jain(x, z)
+    eff = float(x.sum() / link)
+    result = {"test": test, "seed": setup["seed"], "windows": f"{first + 1}..{nwin}", "jain": fi,
+              "efficiency": eff, "note": "", "ok": True, "target": "reported only"}
+
+    if test == "exp_sixteen":
+        result["target"] = f"jain >= {JAIN_MIN}, efficiency >= {EFFICIENCY_MIN}"
+        result["ok"] = fi >= JAIN_MIN and eff >= EFFICIENCY_MIN
+    elif test == "exp_unresponsive":
+        cbr = [i for i, f in enumerate(setup["flows"]) if f["kind"] == "cbr"]
+        result["note"] = "unresponsive share " + ", ".join(f"{x[i] / z[i]:.3f}" for i in cbr)
+    elif test in ("exp_weighted", "exp_weighted_line"):
+        worst = float(np.max(np.abs(x / z - 1.0)))
+        result["target"] = f"every flow within {WEIGHTED_TOLERANCE:.0%} of its weighted share"
+        result["note"] = f"largest deviation {worst:.4f}"
+        result["ok"] = worst <= WEIGHTED_TOLERANCE
+    elif test == "exp_commit":
+        per_window = []
+        for w in range(commit, nwin):
+            per_window.append(jain(rates[w], ideal(setup, True)))
+        back = None
+        for n, value in enumerate(per_window, start=1):
+            if value < JAIN_MIN:
+                back = None
+            elif back is None:
+                back = n
+        result["windows"] = f"{commit + 1}..{nwin}"
+        first = commit
+        x = span_rate(setup, rates, first, nwin - 1)
+        result["jain"] = jain(x, z)
+        result["efficiency"] = float(x.sum() / link)
+        result["target"] = f"jain >= {JAIN_MIN} per window from window {COMMIT_WINDOWS} after the commit"
+        result["note"] = ("back from window " + str(back) if back else "not back") + ", per window " + \
+            " ".join(f"{v:.3f}" for v in per_window)
+        result["ok"] = back is not None and back <= COMMIT_WINDOWS
+    else:
+        raise ValueError(f"{json_path}: unknown experiment {test}")
+
+    result["flows"] = [(f["name"], x[i], z[i]) for i, f in enumerate(setup["flows"])]
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("paths", nargs="+", type=pathlib.Path,
+                        help="experiment setup files (.json) or folders holding them")
+    parser.add_argument("--flows", action="store_true", help="print the throughput of every flow")
+    args = parser.parse_args()
+
+    files = []
+    failed = 0
+    for path in args.paths:
+        if not path.is_dir():
+            files.append(path)
+            continue
+        found = sorted(path.glob("exp_*.json"))
+        for name in EXPERIMENTS:
+            if not any(f.name.startswith(name + "_s") for f in found):
+                print(f"{path}: no result of {name}")
+                failed += 1
+        files += found
+    if not files:
+        print("fairness: no experiment results found")
+        return 1
+
+    passed = 0
+    print(f"{'test':<17} {'seed':>4} {'windows':>8} {'jain':>7} {'effic.':>7}  result  target / note")
+    for path in files:
+        try:
+            r = evaluate(path)
+        except (OSError, ValueError, KeyError) as err:
+            print(f"{path.name}: cannot evaluate: {err}")
+            failed += 1
+            continue
+        verdict = "pass" if r["ok"] else "MISS"
+        if r["target"] == "reported only":
+            verdict = "report"
+        if r["ok"]:
+            passed += 1
+        else:
+            failed += 1
+        print(f"{r['test']:<17} {r['seed']:>4} {r['windows']:>8} {r['jain']:7.4f} {r['efficiency']:7.4f}  "
+              f"{verdict:<6}  {r['target']}" + (f"; {r['note']}" if r["note"] else ""))
+        if args.flows:
+            for name, xi, zi in r["flows"]:
+                print(f"    {name:<8} {xi:9.3f} {zi:9.3f} {xi / zi:7.4f}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
