@@ -25,7 +25,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVERS) -Wno-fatal \
 	--x-initial unique --x-assign unique -Irtl/include -j $(JOBS) \
 	-CFLAGS -O1
 
-.PHONY: all ci lint elab test test-unit test-top synth pnr mutants clean
+.PHONY: all ci lint elab test test-unit test-top coverage formal synth pnr mutants clean
 
 all: ci
 
@@ -43,7 +43,11 @@ elab:
 	BRC_DEFINES="-DBRC_ASAP7_MACROS" BRC_STUBS="$(abspath $(STUBS))" TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/elab_macros.log -c scripts/elab.tcl
 
 # top-level testbench, one build per epoch width
-$(BUILD)/sim/e%/V$(TB_TOP): $(RTL_SRCS) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv dv/checkers/*.sv dv/tests/*.sv rtl/include/*.vh)
+TB_DEPS := $(RTL_SRCS) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv dv/checkers/*.sv dv/tests/*.sv dv/coverage/*.sv rtl/include/*.vh)
+TEST_LISTS := dv/tests/tests.txt dv/tests/cov_tests.txt $(wildcard dv/tests/review_tests.txt)
+COV_FLAGS := --coverage-line --coverage-toggle --coverage-user --coverage-per-instance
+
+$(BUILD)/sim/e%/V$(TB_TOP): $(TB_DEPS)
 	mkdir -p $(BUILD)/sim/e$*
 	$(VERILATOR) $(VL_SIM_FLAGS) -DAFD_TB_EPOCH_W=$* --top-module $(TB_TOP) \
 		-Mdir $(BUILD)/sim/e$* -f $(TB_F) -o V$(TB_TOP) > $(BUILD)/sim/e$*/build.log 2>&1 \
@@ -52,11 +56,21 @@ $(BUILD)/sim/e%/V$(TB_TOP): $(RTL_SRCS) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model
 test: test-unit test-top
 
 test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
-	$(PYTHON) scripts/run_tests.py --list dv/tests/tests.txt --build $(BUILD)/sim --out $(BUILD)/runs
+	$(PYTHON) scripts/run_tests.py --list $(TEST_LISTS) --build $(BUILD)/sim --out $(BUILD)/runs
 	$(PYTHON) scripts/fairness.py $(BUILD)/runs
 
 test-unit:
 	$(PYTHON) scripts/run_tests.py --unit dv/unit dv/model --build $(BUILD)/unit
+
+$(BUILD)/cov/e%/V$(TB_TOP): $(TB_DEPS)
+	mkdir -p $(BUILD)/cov/e$*
+	$(VERILATOR) $(VL_SIM_FLAGS) $(COV_FLAGS) -DAFD_TB_EPOCH_W=$* --top-module $(TB_TOP) \
+		-Mdir $(BUILD)/cov/e$* -f $(TB_F) -o V$(TB_TOP) > $(BUILD)/cov/e$*/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/cov/e$*/build.log; exit 1)
+
+coverage: $(BUILD)/cov/e12/V$(TB_TOP) $(BUILD)/cov/e6/V$(TB_TOP)
+	$(PYTHON) scripts/coverage.py --lists $(TEST_LISTS) \
+		--build $(BUILD)/cov --out $(BUILD)/cov/runs --data $(BUILD)/cov/data --jobs $(JOBS)
 
 synth:
 	mkdir -p $(BUILD)/syn

@@ -86,7 +86,7 @@ def run_unit(flist, build, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", type=pathlib.Path)
+    parser.add_argument("--list", type=pathlib.Path, nargs="*")
     parser.add_argument("--unit", type=pathlib.Path, nargs="*")
     parser.add_argument("--build", type=pathlib.Path, required=True)
     parser.add_argument("--out", type=pathlib.Path)
@@ -101,7 +101,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         if args.list:
             args.out.mkdir(parents=True, exist_ok=True)
-            runs = [r for r in parse_list(args.list) if not args.only or r[0] in args.only]
+            runs = [r for path in args.list for r in parse_list(path) if not args.only or r[0] in args.only]
             futures = [pool.submit(run_top, args.build, args.out, r, args.timeout) for r in runs]
         else:
             lists = [f for d in args.unit for f in sorted(d.glob("*/*.f"))]

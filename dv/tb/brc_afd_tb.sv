@@ -160,6 +160,12 @@ module brc_afd_tb;
 `ifdef AFD_TB_TRAFFIC
     if (test == null) test = brc_afd_traffic_pkg::create_test(name);
 `endif
+`ifdef AFD_TB_REVIEW
+    if (test == null) test = brc_afd_review_tests_pkg::create_test(name);
+`endif
+`ifdef AFD_TB_COV
+    if (test == null) test = brc_afd_cov_tests_pkg::create_test(name);
+`endif
     if (test == null) begin
       $display("TEST %s FAILED: no such test", name);
       $fatal(1, "unknown test");
