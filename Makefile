@@ -72,6 +72,14 @@ coverage: $(BUILD)/cov/e12/V$(TB_TOP) $(BUILD)/cov/e6/V$(TB_TOP)
 	$(PYTHON) scripts/coverage.py --lists $(TEST_LISTS) \
 		--build $(BUILD)/cov --out $(BUILD)/cov/runs --data $(BUILD)/cov/data --jobs $(JOBS)
 
+FORMAL := brc_fifo brc_afd_sched brc_afd_store
+
+formal:
+	mkdir -p $(BUILD)/formal
+	for proof in $(FORMAL); do \
+		sby -f formal/$$proof.sby --prefix $(BUILD)/formal/$$proof || exit 1; \
+	done
+
 synth:
 	mkdir -p $(BUILD)/syn
 	cd $(BUILD)/syn && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \

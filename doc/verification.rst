@@ -426,7 +426,7 @@ with colliding sets and a reset in mid-traffic, and checks the row seen in S6
 against the youngest older update. The lookup testbench drives stamped
 operations against a model of the store and checks its results and the final
 table against a reference of its own. The FIFO of the verdict stream is
-proved with SymbiYosys for depths 2 to 5 and 32 (``formal/brc_fifo.sby``).
+proved with SymbiYosys for depths 2 to 5 and 8 (``formal/brc_fifo.sby``).
 
 Not yet covered
 ---------------

@@ -61,6 +61,9 @@ module brc_afd_sched_chk #(
   wire [12:0] init_visit_s1 = (kind_s1 == AFD_OPK_INIT_SHARED) ? (13'd4096 + {10'd0, cls_s1}) :
       {1'b0, sig_s1[11:0]};
 
+  // disable iff samples the asynchronous reset in the clock domain
+  // verilator lint_off SYNCASYNCNET
+
   // reference state kept apart from the design
   int outstanding;
   logic first_cycle;
@@ -122,6 +125,20 @@ module brc_afd_sched_chk #(
     end
   end
 
+  // requests not yet seen at S1, held ones included
+  logic cmd_requested;
+  logic mark_requested;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_requested  <= 1'b0;
+      mark_requested <= 1'b0;
+    end else begin
+      cmd_requested  <= cfg_cmd_req || (cmd_requested && !is_cmd_s1);
+      mark_requested <= cfg_flush_req || (mark_requested && kind_s1 != AFD_OPK_FLUSH_MARK);
+    end
+  end
+
   // skip the first edge of the run, because a reset net that starts low in simulation gives the
   // flops no falling edge before it
   logic clocked;
@@ -159,6 +176,16 @@ module brc_afd_sched_chk #(
 
   a_desc_slot :
   assert property (@(posedge clk) disable iff (!rst_n) accept |=> kind_s1 == AFD_OPK_DESC);
+
+  a_desc_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) kind_s1 == AFD_OPK_DESC |-> $past(accept));
+
+  a_cmd_once :
+  assert property (@(posedge clk) disable iff (!rst_n) is_cmd_s1 |-> cmd_requested);
+
+  a_mark_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kind_s1 == AFD_OPK_FLUSH_MARK |-> mark_requested);
 
   a_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n) kind_s1 <= AFD_OPK_SCRUB_SHARED);
@@ -231,6 +258,15 @@ module brc_afd_sched_chk #(
   a_mark_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       mark_waiting && !sch_init_busy |-> mark_age <= AFD_SLOT_WAIT);
+
+  // the same bounds hold when an init sweep is requested during the wait
+  a_cmd_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_waiting && !is_cmd_s1 |-> cmd_age < cmd_limit);
+
+  a_mark_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_waiting && kind_s1 != AFD_OPK_FLUSH_MARK |-> mark_age < AFD_SLOT_WAIT);
 
   // sweeps
   a_init_idx_range :

@@ -17,5 +17,6 @@ bind brc_afd_store brc_afd_store_chk #(
     .st_s4_loc    (st_s4_loc),
     .st_s8_copy   (st_s8_copy),
     .st_ram_rd    (st_ram_rd),
-    .st_ram_wr    (st_ram_wr)
+    .st_ram_wr    (st_ram_wr),
+    .st_s5_loc    (st_s5_loc)
 );

@@ -17,7 +17,8 @@ module brc_afd_store_chk #(
     st_s4_loc,
     st_s8_copy,
     st_ram_rd,
-    st_ram_wr
+    st_ram_wr,
+    st_s5_loc
 );
 
   `include "brc_afd_params.vh"
@@ -46,6 +47,7 @@ module brc_afd_store_chk #(
   input logic [AFD_NUM_WAYS-1:0] st_s8_copy;
   input logic [NUM_RAMS-1:0] st_ram_rd;
   input logic [NUM_RAMS-1:0] st_ram_wr;
+  input logic [AFD_NUM_WAYS-1:0] st_s5_loc;
 
   int unsigned fail_count;
 
@@ -101,6 +103,61 @@ module brc_afd_store_chk #(
   else begin
     fail_count++;
     $error("store: bank writes %b, location update names %b", st_ram_wr, exp_ram_wr);
+  end
+
+  // S4 reads the copy named by the location bits, and S8 writes the other
+  // copy, or copy 0 while S4 is idle
+  logic [NUM_RAMS-1:0] exp_ram_rd;
+
+  always_comb begin
+    for (int way = 0; way < AFD_NUM_WAYS; way++) begin
+      exp_ram_rd[way*NUM_COPIES]   = st_s4_valid && !st_s4_loc[way];
+      exp_ram_rd[way*NUM_COPIES+1] = st_s4_valid && st_s4_loc[way];
+    end
+  end
+
+  a_read_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) st_ram_rd == exp_ram_rd)
+  else begin
+    fail_count++;
+    $error("store: bank reads %b, location bits name %b", st_ram_rd, exp_ram_rd);
+  end
+
+  a_write_other_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_s4_valid |-> ((st_s8_copy ^ st_s4_loc) & lk_s8_we) == lk_s8_we)
+  else begin
+    fail_count++;
+    $error("store: ways %b written to the copy that S4 reads", lk_s8_we & ~(st_s8_copy ^ st_s4_loc));
+  end
+
+  a_idle_copy_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !st_s4_valid |-> (st_s8_copy & lk_s8_we) == '0)
+  else begin
+    fail_count++;
+    $error("store: ways %b written to copy 1 with S4 idle", st_s8_copy & lk_s8_we);
+  end
+
+  // S5 takes each way from the copy that S4 read
+  logic [NUM_RAMS-1:0] s5_ram_rd;
+  logic [AFD_NUM_WAYS-1:0] s5_from_read;
+
+  always_ff @(posedge clk) begin
+    s5_ram_rd <= st_ram_rd;
+  end
+
+  always_comb begin
+    for (int way = 0; way < AFD_NUM_WAYS; way++) begin
+      s5_from_read[way] = s5_ram_rd[way*NUM_COPIES+int'(st_s5_loc[way])];
+    end
+  end
+
+  a_select_read_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid[1] |-> s5_from_read == '1)
+  else begin
+    fail_count++;
+    $error("store: S5 selects copies %b, S4 read %b", st_s5_loc, s5_ram_rd);
   end
 
   // location shadow, cleared by reset because the table is unknown then

@@ -12,6 +12,9 @@ module brc_fifo_chk #(
     input logic [WIDTH-1:0] out_data
 );
 
+  // disable iff samples the asynchronous reset in the clock domain
+  // verilator lint_off SYNCASYNCNET
+
   // occupancy as seen at the ports
   int occupancy;
   wire push = in_valid && in_ready;
@@ -52,6 +55,30 @@ module brc_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       push && (occupancy == 0 || (occupancy == 1 && pop)) |=> out_valid && out_data == $past(in_data))
   else $error("fifo first word not offered in the next cycle");
+
+  // reference copy of the contents, every item checked in write order
+  logic [WIDTH-1:0] ref_data[DEPTH];
+  int ref_head;
+  int ref_tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_head <= 0;
+      ref_tail <= 0;
+    end else begin
+      if (push) begin
+        ref_data[ref_tail] <= in_data;
+        ref_tail <= (ref_tail + 1) % DEPTH;
+      end
+      if (pop) begin
+        ref_head <= (ref_head + 1) % DEPTH;
+      end
+    end
+  end
+
+  a_data_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == ref_data[ref_head])
+  else $error("fifo offers %h, oldest unread item is %h", out_data, ref_data[ref_head]);
 
   c_full : cover property (@(posedge clk) disable iff (!rst_n) occupancy == DEPTH);
   c_push_pop_full : cover property (@(posedge clk) disable iff (!rst_n) occupancy == DEPTH && pop);

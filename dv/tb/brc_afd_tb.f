@@ -24,6 +24,8 @@ dv/tb/brc_afd_tb_pkg.sv
 dv/tests/brc_afd_tests_pkg.sv
 +define+AFD_TB_TRAFFIC
 dv/tb/brc_afd_traffic_pkg.sv
++define+AFD_TB_REVIEW
+dv/tests/brc_afd_review_tests_pkg.sv
 +define+AFD_TB_COV
 dv/tests/brc_afd_cov_tests_pkg.sv
 dv/coverage/brc_afd_cover.sv

@@ -976,6 +976,8 @@ package brc_afd_tb_pkg;
     endfunction
 
     function void report_and_finish();
+      if (model.rule_errors != 0)
+        error($sformatf("%0d descriptors or flush writes broke the slot rules", model.rule_errors));
       summary();
       if (errors == 0) begin
         $display("TEST %s PASSED", test_name);

@@ -1,0 +1,133 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and were given only the requirements and the plan. They worked concrete
+cases through the plan, recomputed its budgets and reported the faults they
+could show. A second reading of the plan found six more cases. Every fault,
+its fix and the test or run that covers it are listed below. Tests are the
+top-level tests of ``make test``, listed in ``dv/tests``. Severity is high
+for a wrong verdict or lost state, medium for a wrong verdict in a corner or a
+budget miss, and low for a wrong figure in the plan.
+
+Faults and fixes
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A shadow write a few cycles after a commit lands in the bank that
+       descriptors stamped before the boundary still read, and the refill
+       then overwrites it without an error.
+     - high
+     - The commit stays pending until the old bank has drained and been
+       refilled at the end of cycle b+13; shadow writes are refused until
+       then.
+     - ``shadow_poll``
+   * - A flow idle for more than AGE_LIMIT windows hits its stale way or
+       misses, depending on whether the scrub has reached its set.
+     - high
+     - An unpinned entry that is AGE_LIMIT or more windows old never hits
+       and counts as free.
+     - ``aging_scrub_fast``, ``aging_scrub_slow``
+   * - The flush sweep invalidates a pinned flow at a time set by idle slots,
+       or leaves an old mark that a later unpin misreads.
+     - high
+     - The sweep keeps pinned entries and rewrites their mark; pin and unpin
+       write the current mark.
+     - ``flush_traffic``
+   * - A shared entry idle for 2^EPOCH_W windows finds its epoch equal to the
+       current one and adds to a stale count.
+     - high
+     - Every scrub pass visits the eight shared entries with a zero-length
+       rollover.
+     - ``epoch_wrap`` (EPOCH_W = 6)
+   * - Under a saturated queue AR falls to a few LSBs, where AR >> shift is
+       zero, and never rises again.
+     - high
+     - The increase is at least one LSB.
+     - ``ar_recover``, ``ar_min_step``
+   * - A free-running window counter makes the first window after a T_w
+       increase as short as 2^14 cycles, so R_i is up to 64 times too low.
+     - medium
+     - The window counter restarts at every boundary and a window keeps the
+       length it started with.
+     - ``commit_tw_weights``, ``long_windows``
+   * - A flush marker that flips the mark late lets the next descriptor hit
+       the flushed entry.
+     - medium
+     - Every operation is stamped in S0 with the flush marks, and the marker
+       flips its mark in the cycle it is stamped.
+     - ``flush_traffic``
+   * - Raising AGE_LIMIT by commit revives stale entries.
+     - medium
+     - AGE_LIMIT is a static register, and a write to it runs the init
+       sweep.
+     - ``age_limit_init``
+   * - After a commit that lowers ARMAX, descriptors of the new generation
+       carry the old AR until the next update.
+     - medium
+     - Every AR is clamped to the new limits in the commit cycle and S0
+       stamps the clamped value.
+     - ``ar_limits_commit``
+   * - The 28-bit count saturates at T_w = 2^20 under maximum-length
+       descriptors in every cycle.
+     - medium
+     - Saturation at 2^28 - 1 is specified as the one exception to the count
+       invariant; no flow can saturate at T_w = 2^14.
+     - ``ct_saturation``, ``saturate_ways``
+   * - A smaller table does not bring the logic under 40,000 cells, because
+       the table is all in macros.
+     - medium
+     - Layout runs unit by unit from one configuration and SDC.
+     - ``make synth`` cell report
+   * - Two 64-bit key-addition rounds do not fit one stage.
+     - medium
+     - The hash is a two-round Feistel network on 32-bit halves with one
+       32-bit addition per stage.
+     - ``make synth`` timing report
+   * - The plan's macro count of 48 to 64 was wrong.
+     - low
+     - 64 fakeram7_2048x39 and 2 fakeregfile_128x64.
+     - ``make synth`` macro count
+   * - Two unresponsive flows that send at line rate in alternate windows
+       always find R_i = 0 and are never dropped.
+     - high
+     - A second test applies the drop rule to the current window's count
+       against the current window's allotment with the same sample.
+     - ``drop_c_alternate``
+   * - Hundreds of overflow flows of a class share one flow's allotment and
+       are starved.
+     - high
+     - Each class has a shared profile in both banks, used for verdicts on
+       the shared entry.
+     - ``review_shared_profile``
+   * - Victim choice in a set that holds several classes compares every way
+       with the mark of the operation's own class, and overwrites live flows.
+     - high
+     - All eight flush marks are stamped in S0, and each way is compared with
+       the mark of its own class.
+     - ``review_flush_classes``
+   * - An install into a full set of live unpinned flows either fails or
+       replaces an unnamed victim.
+     - medium
+     - The install replaces the lowest-numbered unpinned way and fails only
+       when all four ways are pinned.
+     - ``table_cmds``, ``install_evict_status``
+   * - Under saturating traffic the flush sweep makes no progress and later
+       flushes are refused for as long as the traffic lasts.
+     - medium
+     - A flush visit that has waited 32 cycles forces a slot, so a sweep
+       takes at most 32 x 4,096 cycles.
+     - ``review_flush_saturated``
+   * - Whether an unpinned flow survives depends on when the scrub last
+       rolled it over.
+     - medium
+     - Unpin rolls the rate record over to the command's epoch, so aging
+       starts at the unpin.
+     - ``review_unpin_aging_fast``, ``review_unpin_aging_slow``

@@ -1,0 +1,210 @@
+module brc_afd_sched_formal #(
+    parameter int EPOCH_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic desc_valid,
+    input logic [63:0] desc_sig,
+    input logic [2:0] desc_class,
+    input logic [13:0] desc_len,
+    input logic dec_vrd_pop,
+    input logic cfg_bank,
+    input logic [7:0] cfg_gen,
+    input logic [31:0] cfg_dprof,
+    input logic [31:0] cfg_sprof,
+    input logic [15:0] cfg_seed,
+    input logic cfg_seed_load,
+    input logic cfg_init_req,
+    input logic [3:0] cfg_scrub_shift,
+    input logic cfg_cmd_req,
+    input logic [3:0] cfg_cmd_kind,
+    input logic [63:0] cfg_cmd_sig,
+    input logic [2:0] cfg_cmd_cls,
+    input logic [3:0] cfg_cmd_prof,
+    input logic cfg_cmd_pin,
+    input logic [13:0] cfg_cmd_index,
+    input logic cfg_flush_req,
+    input logic [2:0] cfg_flush_cls,
+    input logic [EPOCH_W-1:0] mtr_epoch,
+    input logic [2:0] mtr_kc,
+    input logic [2:0] mtr_kp,
+    input logic mtr_boundary,
+    input logic [191:0] fs_ar
+);
+
+  `include "brc_afd_params.vh"
+  `include "brc_afd_op.vh"
+
+  localparam int OWED_W = 7;
+  localparam int WAIT_W = 7;
+
+  logic desc_ready;
+  logic [AFD_OP_W-1:0] sch_op_s1;
+  logic sch_init_start;
+  logic sch_init_busy;
+  logic sch_flush_busy;
+  logic sch_scrub_active;
+
+  brc_afd_sched #(
+      .EPOCH_W(EPOCH_W)
+  ) u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc_valid      (desc_valid),
+      .desc_ready      (desc_ready),
+      .desc_sig        (desc_sig),
+      .desc_class      (desc_class),
+      .desc_len        (desc_len),
+      .dec_vrd_pop     (dec_vrd_pop),
+      .cfg_bank        (cfg_bank),
+      .cfg_gen         (cfg_gen),
+      .cfg_dprof       (cfg_dprof),
+      .cfg_sprof       (cfg_sprof),
+      .cfg_seed        (cfg_seed),
+      .cfg_seed_load   (cfg_seed_load),
+      .cfg_init_req    (cfg_init_req),
+      .cfg_scrub_shift (cfg_scrub_shift),
+      .cfg_cmd_req     (cfg_cmd_req),
+      .cfg_cmd_kind    (cfg_cmd_kind),
+      .cfg_cmd_sig     (cfg_cmd_sig),
+      .cfg_cmd_cls     (cfg_cmd_cls),
+      .cfg_cmd_prof    (cfg_cmd_prof),
+      .cfg_cmd_pin     (cfg_cmd_pin),
+      .cfg_cmd_index   (cfg_cmd_index),
+      .cfg_flush_req   (cfg_flush_req),
+      .cfg_flush_cls   (cfg_flush_cls),
+      .mtr_epoch       (mtr_epoch),
+      .mtr_kc          (mtr_kc),
+      .mtr_kp          (mtr_kp),
+      .mtr_boundary    (mtr_boundary),
+      .fs_ar           (fs_ar),
+      .sch_op_s1       (sch_op_s1),
+      .sch_init_start  (sch_init_start),
+      .sch_init_busy   (sch_init_busy),
+      .sch_flush_busy  (sch_flush_busy),
+      .sch_scrub_active(sch_scrub_active)
+  );
+
+  wire accept = desc_valid & desc_ready;
+  wire [3:0] kind_s1 = sch_op_s1[AFD_OP_KIND+:AFD_OPK_W];
+  wire cmd_s1 = (kind_s1 >= AFD_OPK_INSTALL) && (kind_s1 <= AFD_OPK_READ);
+  wire mark_s1 = kind_s1 == AFD_OPK_FLUSH_MARK;
+  wire [5:0] take_s0 = {
+    accept,
+    u_sched.take_mark_s0,
+    u_sched.take_cmd_s0,
+    u_sched.take_init_s0,
+    u_sched.take_flush_s0,
+    u_sched.take_scrub_s0
+  };
+
+  // reset in the first cycle, free afterwards
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // environment: one APB write completes per cycle at most, a command or
+  // flush is not requested while the previous one is busy, a verdict is
+  // popped only when one is owed, and command kinds are legal
+  logic [OWED_W-1:0] owed;
+  logic cmd_busy;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    assume ($countones({cfg_init_req, cfg_cmd_req, cfg_flush_req, cfg_seed_load}) <= 1);
+    assume (!cfg_cmd_req || !cmd_busy);
+    assume (!cfg_flush_req || !sch_flush_busy);
+    assume (!dec_vrd_pop || owed != '0);
+    assume (cfg_cmd_kind >= AFD_OPK_INSTALL && cfg_cmd_kind <= AFD_OPK_READ);
+  end
+
+  // verdicts owed and requests outstanding
+  logic accepted;
+  logic mark_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed      <= '0;
+      accepted  <= 1'b0;
+      cmd_busy  <= 1'b0;
+      mark_busy <= 1'b0;
+    end else begin
+      owed      <= owed + OWED_W'(accept) - OWED_W'(dec_vrd_pop);
+      accepted  <= accept;
+      cmd_busy  <= cfg_cmd_req | (cmd_busy & ~cmd_s1);
+      mark_busy <= cfg_flush_req | (mark_busy & ~mark_s1);
+    end
+  end
+
+  // wait of a command or marker requested with no init sweep busy, in
+  // cycles since the request; a marker requested in the last two cycles of
+  // a command's wait can take its forced slot and push it one cycle later
+  logic cmd_track;
+  logic [WAIT_W-1:0] cmd_wait;
+  logic cmd_late;
+  logic mark_track;
+  logic [WAIT_W-1:0] mark_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_track  <= 1'b0;
+      cmd_wait   <= '0;
+      cmd_late   <= 1'b0;
+      mark_track <= 1'b0;
+      mark_wait  <= '0;
+    end else begin
+      if (cfg_cmd_req) begin
+        cmd_track <= ~sch_init_busy;
+        cmd_wait  <= WAIT_W'(1);
+        cmd_late  <= 1'b0;
+      end else if (cmd_track) begin
+        cmd_track <= ~cmd_s1;
+        cmd_wait  <= (cmd_wait == '1) ? cmd_wait : cmd_wait + 1'b1;
+        cmd_late  <= cmd_late | (cfg_flush_req & (cmd_wait >= WAIT_W'(AFD_SLOT_WAIT - 1)));
+      end
+      if (cfg_flush_req) begin
+        mark_track <= ~sch_init_busy;
+        mark_wait  <= WAIT_W'(1);
+      end else if (mark_track) begin
+        mark_track <= ~mark_s1;
+        mark_wait  <= (mark_wait == '1) ? mark_wait : mark_wait + 1'b1;
+      end
+    end
+  end
+
+  // credits
+  a_owed_bound :
+  assert property (@(posedge clk) !rst_n || owed <= OWED_W'(AFD_CREDITS));
+
+  a_ready_credit :
+  assert property (@(posedge clk) !rst_n || !desc_ready || owed < OWED_W'(AFD_CREDITS));
+
+  a_ready_in_init :
+  assert property (@(posedge clk) !rst_n || !sch_init_busy || !desc_ready);
+
+  // one operation per slot, a descriptor exactly when one is accepted
+  a_one_take :
+  assert property (@(posedge clk) !rst_n || $countones(take_s0) <= 1);
+
+  a_desc_slot :
+  assert property (@(posedge clk) !rst_n || (kind_s1 == AFD_OPK_DESC) == accepted);
+
+  a_cmd_once :
+  assert property (@(posedge clk) !rst_n || !cmd_s1 || cmd_busy);
+
+  a_mark_once :
+  assert property (@(posedge clk) !rst_n || !mark_s1 || mark_busy);
+
+  // started by w+32, or w+33 behind a late marker; the op started in cycle
+  // s is seen at S1 in s+1, where the wait counter reads s+1-w
+  a_cmd_bound :
+  assert property (@(posedge clk) !rst_n || !cmd_track || cmd_s1 ||
+                   cmd_wait <= WAIT_W'(AFD_SLOT_WAIT) + WAIT_W'(cmd_late));
+
+  a_mark_bound :
+  assert property (@(posedge clk) !rst_n || !mark_track || mark_s1 ||
+                   mark_wait <= WAIT_W'(AFD_SLOT_WAIT));
+
+endmodule
