@@ -12,12 +12,19 @@ RTL_F := rtl/brc_afd.f
 RTL_SRCS := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(RTL_F))
 STUBS := dv/lint/brc_asap7_macros_stub.v
 
-# waivers, each with its reason:
+# Verilator waivers, each with its reason:
 # UNUSEDPARAM: the shared include files declare every field of the block and each module uses a subset
-# DECLFILENAME: none needed; listed here to keep the flag set explicit
 LINT_WAIVERS := -Wno-UNUSEDPARAM
 
 VL_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -Irtl/include --top-module brc_afd_top
+
+# slang waivers, each with its reason:
+# unused-parameter: as UNUSEDPARAM above
+# arith-op-mismatch: register fields of different named widths are combined on purpose in the configuration
+#   decoder, and every such expression is sized by its assignment
+# the macro stubs are black boxes whose ports are unused and undriven by construction
+SLANG_LINT := $(SLANG) --top brc_afd_top -Irtl/include -Weverything -Werror -Wno-unused-parameter \
+	-Wno-arith-op-mismatch --suppress-warnings $(STUBS)
 
 TB_F := dv/tb/brc_afd_tb.f
 TB_TOP := brc_afd_tb
@@ -34,8 +41,8 @@ ci: lint test elab mutants
 lint:
 	$(VL_LINT) $(RTL_SRCS)
 	$(VL_LINT) -DBRC_ASAP7_MACROS $(RTL_SRCS) $(STUBS)
-	$(SLANG) --top brc_afd_top -Irtl/include -Weverything -Wno-unused-parameter $(RTL_SRCS)
-	$(SLANG) --top brc_afd_top -Irtl/include -Weverything -Wno-unused-parameter -DBRC_ASAP7_MACROS $(RTL_SRCS) $(STUBS)
+	$(SLANG_LINT) $(RTL_SRCS)
+	$(SLANG_LINT) -DBRC_ASAP7_MACROS $(RTL_SRCS) $(STUBS)
 
 elab:
 	mkdir -p $(BUILD)/elab

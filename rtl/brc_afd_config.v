@@ -129,7 +129,7 @@ module brc_afd_config #(
   // byte lanes of the address and the protection type are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CFG_ADDR_W-1:0] apb_paddr;
-  input wire [CFG_PROT_W-1:0] apb_pprot;
+  (* unused *) input wire [CFG_PROT_W-1:0] apb_pprot;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CFG_DATA_W-1:0] apb_pwdata;
   input wire [CFG_STRB_W-1:0] apb_pstrb;

@@ -1,0 +1,449 @@
+module brc_afd_lookup #(
+    parameter EPOCH_W = 12
+) (
+    clk,
+    rst_n,
+    sch_op_s1,
+    cfg_hash_key,
+    cfg_age_limit,
+    lk_s3_valid,
+    lk_s3_set,
+    st_s6_row,
+    lk_s7_cls,
+    st_s7_shared,
+    lk_s7_sh_we,
+    lk_s7_sh_rate,
+    lk_s7_rate,
+    lk_s7_epoch,
+    lk_s7_len,
+    mtr_s7_rate,
+    lk_s8_we,
+    lk_s8_set,
+    lk_s8_row,
+    lk_res_s8,
+    lk_cres_valid,
+    lk_cres_fail,
+    lk_cres_hit,
+    lk_cres_live,
+    lk_cres_flow,
+    lk_cres_entry
+);
+
+  // the shared tables define more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "brc_afd_params.vh"
+  `include "brc_afd_op.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NW = AFD_NUM_WAYS;
+  localparam EW = AFD_ENTRY_W;
+  localparam RW = AFD_RATE_W;
+  localparam AGE_CMP_W = ((EPOCH_W > AFD_AGE_W) ? EPOCH_W : AFD_AGE_W) + 1;
+
+  // op fields carried from S2 to S7
+  localparam B_KIND = 0;
+  localparam B_CLS = B_KIND + AFD_OPK_W;
+  localparam B_LEN = B_CLS + AFD_CLS_W;
+  localparam B_PROF = B_LEN + AFD_LEN_W;
+  localparam B_PIN = B_PROF + AFD_PROF_W;
+  localparam B_DPROF = B_PIN + 1;
+  localparam B_SPROF = B_DPROF + AFD_PROF_W;
+  localparam B_EPOCH = B_SPROF + AFD_PROF_W;
+  localparam B_WAY = B_EPOCH + EPOCH_W;
+  localparam B_W = B_WAY + AFD_WAY_W;
+
+  // fields for the drop decision only, carried from S2 to S8
+  localparam T_BANK = 0;
+  localparam T_GEN = T_BANK + 1;
+  localparam T_KC = T_GEN + AFD_GEN_W;
+  localparam T_KP = T_KC + AFD_KSH_W;
+  localparam T_LFSR = T_KP + AFD_KSH_W;
+  localparam T_AR = T_LFSR + AFD_LFSR_W;
+  localparam T_W = T_AR + AFD_AR_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [AFD_OP_W-1:0] sch_op_s1;
+  input wire [AFD_SIG_W-1:0] cfg_hash_key;
+  input wire [AFD_AGE_W-1:0] cfg_age_limit;
+  output wire lk_s3_valid;
+  output wire [AFD_SET_W-1:0] lk_s3_set;
+  input wire [AFD_ROW_W-1:0] st_s6_row;
+  output wire [AFD_CLS_W-1:0] lk_s7_cls;
+  input wire [RW-1:0] st_s7_shared;
+  output wire lk_s7_sh_we;
+  output wire [RW-1:0] lk_s7_sh_rate;
+  output wire [(NW+1)*RW-1:0] lk_s7_rate;
+  output wire [EPOCH_W-1:0] lk_s7_epoch;
+  output wire [AFD_LEN_W-1:0] lk_s7_len;
+  input wire [(NW+1)*RW-1:0] mtr_s7_rate;
+  output reg [NW-1:0] lk_s8_we;
+  output reg [AFD_SET_W-1:0] lk_s8_set;
+  output reg [AFD_ROW_W-1:0] lk_s8_row;
+  output reg [AFD_RS_W-1:0] lk_res_s8;
+  output reg lk_cres_valid;
+  output reg lk_cres_fail;
+  output reg lk_cres_hit;
+  output reg lk_cres_live;
+  output reg [AFD_FLOW_W-1:0] lk_cres_flow;
+  output reg [EW-1:0] lk_cres_entry;
+
+  function set_reading;
+    input [AFD_OPK_W-1:0] kind;
+    begin
+      set_reading = (kind >= AFD_OPK_DESC && kind <= AFD_OPK_READ)
+          || kind == AFD_OPK_INIT_SET || kind == AFD_OPK_FLUSH_SET
+          || kind == AFD_OPK_SCRUB_SET;
+    end
+  endfunction
+
+  function indexed;
+    input [AFD_OPK_W-1:0] kind;
+    begin
+      indexed = kind == AFD_OPK_READ || kind == AFD_OPK_INIT_SET
+          || kind == AFD_OPK_FLUSH_SET || kind == AFD_OPK_SCRUB_SET;
+    end
+  endfunction
+
+  // S1 fields
+  wire [AFD_OPK_W-1:0] kind_s1 = sch_op_s1[AFD_OP_KIND+:AFD_OPK_W];
+  wire [B_W-1:0] op_s1;
+  wire [T_W-1:0] tail_s1;
+
+  assign op_s1[B_KIND+:AFD_OPK_W] = kind_s1;
+  assign op_s1[B_CLS+:AFD_CLS_W] = sch_op_s1[AFD_OP_CLS+:AFD_CLS_W];
+  assign op_s1[B_LEN+:AFD_LEN_W] = kind_s1 == AFD_OPK_DESC ? sch_op_s1[AFD_OP_LEN+:AFD_LEN_W]
+      : {AFD_LEN_W{1'b0}};
+  assign op_s1[B_PROF+:AFD_PROF_W] = sch_op_s1[AFD_OP_PROF+:AFD_PROF_W];
+  assign op_s1[B_PIN] = sch_op_s1[AFD_OP_PIN];
+  assign op_s1[B_DPROF+:AFD_PROF_W] = sch_op_s1[AFD_OP_DPROF+:AFD_PROF_W];
+  assign op_s1[B_SPROF+:AFD_PROF_W] = sch_op_s1[AFD_OP_SPROF+:AFD_PROF_W];
+  assign op_s1[B_EPOCH+:EPOCH_W] = sch_op_s1[AFD_OP_EPOCH+:EPOCH_W];
+  assign op_s1[B_WAY+:AFD_WAY_W] = sch_op_s1[AFD_OP_SIG+AFD_SET_W+:AFD_WAY_W];
+
+  assign tail_s1[T_BANK] = sch_op_s1[AFD_OP_BANK];
+  assign tail_s1[T_GEN+:AFD_GEN_W] = sch_op_s1[AFD_OP_GEN+:AFD_GEN_W];
+  assign tail_s1[T_KC+:AFD_KSH_W] = sch_op_s1[AFD_OP_KC+:AFD_KSH_W];
+  assign tail_s1[T_KP+:AFD_KSH_W] = sch_op_s1[AFD_OP_KP+:AFD_KSH_W];
+  assign tail_s1[T_LFSR+:AFD_LFSR_W] = sch_op_s1[AFD_OP_LFSR+:AFD_LFSR_W];
+  assign tail_s1[T_AR+:AFD_AR_W] = sch_op_s1[AFD_OP_AR+:AFD_AR_W];
+
+  // S1 and S2: hash
+  wire [AFD_SET_W-1:0] hset_s3;
+  wire [AFD_TAG_W-1:0] htag_s3;
+
+  brc_afd_hash #(
+      .EPOCH_W(EPOCH_W)
+  ) u_hash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lk_s1_sig   (sch_op_s1[AFD_OP_SIG+:AFD_SIG_W]),
+      .cfg_hash_key(cfg_hash_key),
+      .lk_s3_hset  (hset_s3),
+      .lk_s3_htag  (htag_s3)
+  );
+
+  // S2 and S3 registers
+  reg [B_W-1:0] op_s2;
+  reg [B_W-1:0] op_s3;
+  reg [T_W-1:0] tail_s2;
+  reg [T_W-1:0] tail_s3;
+  reg [AFD_NUM_CLS-1:0] fmark_s2;
+  reg [AFD_NUM_CLS-1:0] fmark_s3;
+  reg [AFD_SET_W-1:0] index_s2;
+  reg [AFD_SET_W-1:0] index_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s2    <= {B_W{1'b0}};
+      op_s3    <= {B_W{1'b0}};
+      tail_s2  <= {T_W{1'b0}};
+      tail_s3  <= {T_W{1'b0}};
+      fmark_s2 <= {AFD_NUM_CLS{1'b0}};
+      fmark_s3 <= {AFD_NUM_CLS{1'b0}};
+      index_s2 <= {AFD_SET_W{1'b0}};
+      index_s3 <= {AFD_SET_W{1'b0}};
+    end else begin
+      op_s2    <= op_s1;
+      op_s3    <= op_s2;
+      tail_s2  <= tail_s1;
+      tail_s3  <= tail_s2;
+      fmark_s2 <= sch_op_s1[AFD_OP_FMARK+:AFD_NUM_CLS];
+      fmark_s3 <= fmark_s2;
+      index_s2 <= sch_op_s1[AFD_OP_SIG+:AFD_SET_W];
+      index_s3 <= index_s2;
+    end
+  end
+
+  // S3: set read
+  wire [AFD_OPK_W-1:0] kind_s3 = op_s3[B_KIND+:AFD_OPK_W];
+
+  assign lk_s3_valid = set_reading(kind_s3);
+  assign lk_s3_set   = indexed(kind_s3) ? index_s3 : hset_s3;
+
+  // S4 to S6 registers
+  reg [B_W-1:0] op_s4;
+  reg [B_W-1:0] op_s5;
+  reg [B_W-1:0] op_s6;
+  reg [T_W-1:0] tail_s4;
+  reg [T_W-1:0] tail_s5;
+  reg [T_W-1:0] tail_s6;
+  reg [AFD_NUM_CLS-1:0] fmark_s4;
+  reg [AFD_NUM_CLS-1:0] fmark_s5;
+  reg [AFD_NUM_CLS-1:0] fmark_s6;
+  reg [AFD_SET_W-1:0] set_s4;
+  reg [AFD_SET_W-1:0] set_s5;
+  reg [AFD_SET_W-1:0] set_s6;
+  reg [AFD_TAG_W-1:0] tag_s4;
+  reg [AFD_TAG_W-1:0] tag_s5;
+  reg [AFD_TAG_W-1:0] tag_s6;
+  reg reads_s4;
+  reg reads_s5;
+  reg reads_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s4    <= {B_W{1'b0}};
+      op_s5    <= {B_W{1'b0}};
+      op_s6    <= {B_W{1'b0}};
+      tail_s4  <= {T_W{1'b0}};
+      tail_s5  <= {T_W{1'b0}};
+      tail_s6  <= {T_W{1'b0}};
+      fmark_s4 <= {AFD_NUM_CLS{1'b0}};
+      fmark_s5 <= {AFD_NUM_CLS{1'b0}};
+      fmark_s6 <= {AFD_NUM_CLS{1'b0}};
+      set_s4   <= {AFD_SET_W{1'b0}};
+      set_s5   <= {AFD_SET_W{1'b0}};
+      set_s6   <= {AFD_SET_W{1'b0}};
+      tag_s4   <= {AFD_TAG_W{1'b0}};
+      tag_s5   <= {AFD_TAG_W{1'b0}};
+      tag_s6   <= {AFD_TAG_W{1'b0}};
+      reads_s4 <= 1'b0;
+      reads_s5 <= 1'b0;
+      reads_s6 <= 1'b0;
+    end else begin
+      op_s4    <= op_s3;
+      op_s5    <= op_s4;
+      op_s6    <= op_s5;
+      tail_s4  <= tail_s3;
+      tail_s5  <= tail_s4;
+      tail_s6  <= tail_s5;
+      fmark_s4 <= fmark_s3;
+      fmark_s5 <= fmark_s4;
+      fmark_s6 <= fmark_s5;
+      set_s4   <= lk_s3_set;
+      set_s5   <= set_s4;
+      set_s6   <= set_s5;
+      tag_s4   <= htag_s3;
+      tag_s5   <= tag_s4;
+      tag_s6   <= tag_s5;
+      reads_s4 <= lk_s3_valid;
+      reads_s5 <= reads_s4;
+      reads_s6 <= reads_s5;
+    end
+  end
+
+  // S6: precompare against the stored ways
+  wire [AFD_CLS_W-1:0] cls_s6 = op_s6[B_CLS+:AFD_CLS_W];
+  wire [EPOCH_W-1:0] epoch_s6 = op_s6[B_EPOCH+:EPOCH_W];
+  wire [AGE_CMP_W-1:0] age_limit_s6 = {{(AGE_CMP_W - AFD_AGE_W) {1'b0}}, cfg_age_limit};
+  wire [NW-1:0] live_s6;
+  wire [NW-1:0] keq_s6;
+  wire [NW-1:0] stale_s6;
+
+  genvar w;
+  generate
+    for (w = 0; w < NW; w = w + 1) begin : g_pre
+      wire [EW-1:0] ent = st_s6_row[w*EW+:EW];
+      wire [AFD_CLS_W-1:0] ent_cls = ent[AFD_E_CLS+:AFD_CLS_W];
+      wire [EPOCH_W-1:0] age = epoch_s6 - ent[AFD_E_EPOCH+:EPOCH_W];
+      wire flushed = ent[AFD_E_MARK] != fmark_s6[ent_cls];
+
+      assign stale_s6[w] = {{(AGE_CMP_W - EPOCH_W) {1'b0}}, age} >= age_limit_s6;
+      assign live_s6[w]  = ent[AFD_E_VALID] & (ent[AFD_E_PIN] | ~(stale_s6[w] | flushed));
+      assign keq_s6[w]   = ent[AFD_E_TAG+:AFD_TAG_W] == tag_s6 && ent_cls == cls_s6;
+    end
+  endgenerate
+
+  // S6: compare with the op one ahead
+  reg [B_W-1:0] op_s7;
+  reg [AFD_SET_W-1:0] set_s7;
+  reg [AFD_TAG_W-1:0] tag_s7;
+  reg reads_s7;
+
+  wire ahead_set_s6 = reads_s6 & reads_s7 & set_s6 == set_s7;
+  wire ahead_key_s6 = tag_s6 == tag_s7 && cls_s6 == op_s7[B_CLS+:AFD_CLS_W];
+
+  // S7 registers
+  reg [T_W-1:0] tail_s7;
+  reg mark_s7;
+  reg [AFD_ROW_W-1:0] row_s7;
+  reg [NW-1:0] live_s7;
+  reg [NW-1:0] keq_s7;
+  reg [NW-1:0] stale_s7;
+  reg ahead_set_s7;
+  reg ahead_key_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s7        <= {B_W{1'b0}};
+      tail_s7      <= {T_W{1'b0}};
+      mark_s7      <= 1'b0;
+      set_s7       <= {AFD_SET_W{1'b0}};
+      tag_s7       <= {AFD_TAG_W{1'b0}};
+      reads_s7     <= 1'b0;
+      row_s7       <= {AFD_ROW_W{1'b0}};
+      live_s7      <= {NW{1'b0}};
+      keq_s7       <= {NW{1'b0}};
+      stale_s7     <= {NW{1'b0}};
+      ahead_set_s7 <= 1'b0;
+      ahead_key_s7 <= 1'b0;
+    end else begin
+      op_s7        <= op_s6;
+      tail_s7      <= tail_s6;
+      mark_s7      <= fmark_s6[cls_s6];
+      set_s7       <= set_s6;
+      tag_s7       <= tag_s6;
+      reads_s7     <= reads_s6;
+      row_s7       <= st_s6_row;
+      live_s7      <= live_s6;
+      keq_s7       <= keq_s6;
+      stale_s7     <= stale_s6;
+      ahead_set_s7 <= ahead_set_s6;
+      ahead_key_s7 <= ahead_key_s6;
+    end
+  end
+
+  // S7: ways changed by the op at S8 come from its register
+  reg [NW-1:0] fresh_s8;
+  reg [NW-1:0] newkey_s8;
+  wire [AFD_ROW_W-1:0] view_s7;
+  wire [NW-1:0] view_live_s7;
+  wire [NW-1:0] view_keq_s7;
+  wire [NW-1:0] view_stale_s7;
+
+  // a way that the op ahead wrote without a new epoch (set profile, install
+  // on a hit) keeps the epoch seen in S6, so the S6 stale test still holds.
+  // a restamped or new way is never stale.
+  generate
+    for (w = 0; w < NW; w = w + 1) begin : g_bypass
+      wire take = ahead_set_s7 & lk_s8_we[w];
+      wire [EW-1:0] ent = lk_s8_row[w*EW+:EW];
+
+      assign view_s7[w*EW+:EW] = take ? ent : row_s7[w*EW+:EW];
+      assign view_stale_s7[w] = stale_s7[w] & ~(take & fresh_s8[w]);
+      assign view_live_s7[w] = take
+          ? ent[AFD_E_VALID] & (ent[AFD_E_PIN] | ~view_stale_s7[w]) : live_s7[w];
+      assign view_keq_s7[w] = (take & newkey_s8[w]) ? ahead_key_s7 : keq_s7[w];
+      assign lk_s7_rate[w*RW+:RW] = view_s7[w*EW+AFD_E_EPOCH+:RW];
+    end
+  endgenerate
+
+  assign lk_s7_rate[NW*RW+:RW] = st_s7_shared;
+  assign lk_s7_cls = op_s7[B_CLS+:AFD_CLS_W];
+  assign lk_s7_epoch = op_s7[B_EPOCH+:EPOCH_W];
+  assign lk_s7_len = op_s7[B_LEN+:AFD_LEN_W];
+
+  // S7: hit, insertion, fallback and commands
+  wire [AFD_ROW_W-1:0] new_row_s7;
+  wire [NW-1:0] we_s7;
+  wire [NW-1:0] fresh_s7;
+  wire [NW-1:0] newkey_s7;
+  wire res_shared_s7;
+  wire [AFD_FLOW_W-1:0] res_flow_s7;
+  wire [AFD_PROF_W-1:0] res_prof_s7;
+  wire [2*AFD_CNT_W-1:0] res_count_s7;
+  wire cres_valid_s7;
+  wire cres_fail_s7;
+  wire cres_hit_s7;
+  wire cres_live_s7;
+  wire [AFD_FLOW_W-1:0] cres_flow_s7;
+  wire [EW-1:0] cres_entry_s7;
+
+  brc_afd_update #(
+      .EPOCH_W(EPOCH_W)
+  ) u_update (
+      .lk_s7_kind      (op_s7[B_KIND+:AFD_OPK_W]),
+      .lk_s7_cls       (lk_s7_cls),
+      .lk_s7_len       (lk_s7_len),
+      .lk_s7_prof      (op_s7[B_PROF+:AFD_PROF_W]),
+      .lk_s7_pin       (op_s7[B_PIN]),
+      .lk_s7_dprof     (op_s7[B_DPROF+:AFD_PROF_W]),
+      .lk_s7_sprof     (op_s7[B_SPROF+:AFD_PROF_W]),
+      .lk_s7_epoch     (lk_s7_epoch),
+      .lk_s7_way       (op_s7[B_WAY+:AFD_WAY_W]),
+      .lk_s7_mark      (mark_s7),
+      .lk_s7_set       (set_s7),
+      .lk_s7_tag       (tag_s7),
+      .lk_s7_view      (view_s7),
+      .lk_s7_live      (view_live_s7),
+      .lk_s7_keq       (view_keq_s7),
+      .lk_s7_stale     (view_stale_s7),
+      .mtr_s7_rate     (mtr_s7_rate),
+      .lk_s7_new_row   (new_row_s7),
+      .lk_s7_we        (we_s7),
+      .lk_s7_fresh     (fresh_s7),
+      .lk_s7_newkey    (newkey_s7),
+      .lk_s7_sh_we     (lk_s7_sh_we),
+      .lk_s7_sh_rate   (lk_s7_sh_rate),
+      .lk_s7_res_shared(res_shared_s7),
+      .lk_s7_res_flow  (res_flow_s7),
+      .lk_s7_res_prof  (res_prof_s7),
+      .lk_s7_res_count (res_count_s7),
+      .lk_s7_cres_valid(cres_valid_s7),
+      .lk_s7_cres_fail (cres_fail_s7),
+      .lk_s7_cres_hit  (cres_hit_s7),
+      .lk_s7_cres_live (cres_live_s7),
+      .lk_s7_cres_flow (cres_flow_s7),
+      .lk_s7_cres_entry(cres_entry_s7)
+  );
+
+  // result word
+  wire [AFD_RS_W-1:0] res_s7;
+
+  assign res_s7[AFD_RS_DESC] = op_s7[B_KIND+:AFD_OPK_W] == AFD_OPK_DESC;
+  assign res_s7[AFD_RS_SHARED] = res_shared_s7;
+  assign res_s7[AFD_RS_FLOW+:AFD_FLOW_W] = res_flow_s7;
+  assign res_s7[AFD_RS_CLS+:AFD_CLS_W] = lk_s7_cls;
+  assign res_s7[AFD_RS_GEN+:AFD_GEN_W] = tail_s7[T_GEN+:AFD_GEN_W];
+  assign res_s7[AFD_RS_BANK] = tail_s7[T_BANK];
+  assign res_s7[AFD_RS_PROF+:AFD_PROF_W] = res_prof_s7;
+  assign res_s7[AFD_RS_KC+:AFD_KSH_W] = tail_s7[T_KC+:AFD_KSH_W];
+  assign res_s7[AFD_RS_KP+:AFD_KSH_W] = tail_s7[T_KP+:AFD_KSH_W];
+  assign res_s7[AFD_RS_LFSR+:AFD_LFSR_W] = tail_s7[T_LFSR+:AFD_LFSR_W];
+  assign res_s7[AFD_RS_AR+:AFD_AR_W] = tail_s7[T_AR+:AFD_AR_W];
+  assign res_s7[AFD_RS_LEN+:AFD_LEN_W] = lk_s7_len;
+  assign res_s7[AFD_RS_CT+:2*AFD_CNT_W] = res_count_s7;
+
+  // S8 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_s8_we      <= {NW{1'b0}};
+      lk_s8_set     <= {AFD_SET_W{1'b0}};
+      lk_s8_row     <= {AFD_ROW_W{1'b0}};
+      fresh_s8      <= {NW{1'b0}};
+      newkey_s8     <= {NW{1'b0}};
+      lk_res_s8     <= {AFD_RS_W{1'b0}};
+      lk_cres_valid <= 1'b0;
+      lk_cres_fail  <= 1'b0;
+      lk_cres_hit   <= 1'b0;
+      lk_cres_live  <= 1'b0;
+      lk_cres_flow  <= {AFD_FLOW_W{1'b0}};
+      lk_cres_entry <= {EW{1'b0}};
+    end else begin
+      lk_s8_we      <= we_s7;
+      lk_s8_set     <= set_s7;
+      lk_s8_row     <= new_row_s7;
+      fresh_s8      <= fresh_s7;
+      newkey_s8     <= newkey_s7;
+      lk_res_s8     <= res_s7;
+      lk_cres_valid <= cres_valid_s7;
+      lk_cres_fail  <= cres_fail_s7;
+      lk_cres_hit   <= cres_hit_s7;
+      lk_cres_live  <= cres_live_s7;
+      lk_cres_flow  <= cres_flow_s7;
+      lk_cres_entry <= cres_entry_s7;
+    end
+  end
+
+endmodule
