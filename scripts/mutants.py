@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into the mutant table and run them against their tests."""
 
 import argparse
+import concurrent.futures
 import csv
 import pathlib
 import re
@@ -31,8 +32,12 @@ OPERATORS = [
     (r"1'b0", "1'b1"),
 ]
 
-CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|busy|pend|state|_we\b|force|start|done|req|hit|free|live|stale|flush|credit|init")
-SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|endmodule|`|\)|\(|begin|end\b|default|assign\s+\w+\s*=\s*\w+\s*;)")
+CONTROL = re.compile(r"\b(if|case|else)\b|\?|valid|ready|busy|pend|state|_we\b|we\b|force|start|done|req|hit|free|live|stale"
+                     r"|flush|credit|init|sel|err|load|take|run|drain|seen|pop|push|full|empty|commit|boundary")
+SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|endmodule|`|\)|\(|begin|end\b|default"
+                  r"|for\s*\(|assign\s+\w+\s*=\s*\w+\s*;)")
+# replication counts and generate conditions are elaboration constants, not logic
+CONSTANT = re.compile(r"\{\(|\bif\s*\([A-Z_0-9 ><=!]+\)\s*begin\s*:")
 
 DEFAULT_TEST = "random_mix"
 
@@ -45,9 +50,23 @@ def unit_of(path):
 def candidates(files):
     rows = []
     for path in files:
+        macro_only = False
+        reset_depth = 0
         for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if not code.strip() or SKIP.match(code):
+            # reset values are left out: datapath registers are reset only for tidiness
+            if reset_depth:
+                reset_depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+                continue
+            if re.search(r"if\s*\(\s*!\s*rst_n\s*\)\s*begin", code):
+                reset_depth = 1
+                continue
+            # the macro build is not simulated by the top-level tests
+            if re.match(r"\s*`ifdef\s+BRC_ASAP7_MACROS", code):
+                macro_only = True
+            elif re.match(r"\s*`(else|endif)", code):
+                macro_only = False
+            if macro_only or not code.strip() or SKIP.match(code) or CONSTANT.search(code):
                 continue
             for pattern, new in OPERATORS:
                 if re.search(pattern, code):
@@ -160,8 +179,9 @@ def run(args):
                 waived[ident.strip()] = reason.strip()
     args.build.mkdir(parents=True, exist_ok=True)
     failures = 0
-    for row in rows:
-        result = run_one(row, args)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        results = list(pool.map(lambda row: run_one(row, args), rows))
+    for row, result in zip(rows, results):
         note = ""
         if result != "killed":
             if row["id"] in waived:
@@ -185,7 +205,8 @@ def main():
     two.add_argument("--build", type=pathlib.Path, required=True)
     two.add_argument("--ci", action="store_true")
     two.add_argument("--only", nargs="*")
-    two.add_argument("--jobs", type=int, default=4)
+    two.add_argument("--jobs", type=int, default=2)
+    two.add_argument("--parallel", type=int, default=3)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -42,7 +42,7 @@ bind brc_afd_top brc_afd_cover #(
     .lk_s7_tag       (u_lookup.u_update.lk_s7_tag),
     .lk_s7_view      (u_lookup.u_update.lk_s7_view),
     .lk_s7_live      (u_lookup.u_update.lk_s7_live),
-    .lk_s7_hit       (u_lookup.u_update.lk_s7_hit),
+    .lk_s7_hit       (u_lookup.u_update.hit_first),
     .lk_s7_we        (u_lookup.u_update.lk_s7_we),
     .lk_s7_newkey    (u_lookup.u_update.lk_s7_newkey),
     .lk_res_s8       (lk_res_s8)
