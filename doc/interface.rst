@@ -154,7 +154,9 @@ few bits of one half still spread over the sets. R2[11:0] is recovered from
 the set and the tag, so the mapping stays invertible.
 
 K is the working hash key, loaded from the ``HASH_KEY_LO`` and
-``HASH_KEY_HI`` registers when an init sweep starts.
+``HASH_KEY_HI`` registers when an init sweep starts. The working key and the
+working age limit change only while no descriptor or command is in the
+pipeline, so no operation is stamped with them.
 
 The table has 4,096 sets of four ways. The flow index of way w of set s is
 ``{w[1:0], s[11:0]}``.
@@ -324,7 +326,8 @@ install     With a hit, sets the profile; with pin = 1 also sets pinned = 1 and
             way, or if none is free into the lowest-numbered unpinned way,
             with valid = 1, pinned = pin, mark = M[c], class c, the profile,
             the tag, epoch = E, ct = 0 and cprev = 0. Fails when all four ways
-            are pinned. Replacing a live unpinned flow this way is an eviction.
+            are live and pinned (a deleted pinned way is free). Replacing a
+            live unpinned flow this way is an eviction.
 unpin       With a hit on a pinned entry, rolls its rate record over to E with
             zero length, then sets pinned = 0 and mark = M[c], so that aging
             starts at the unpin. A hit on an unpinned entry changes nothing.
@@ -376,7 +379,7 @@ has finished restarts it by the same rule. The working hash key and working
 age limit are loaded at the start of the sweep. The sweep makes 4,104 visits
 in consecutive cycles: sets 0 to 4,095, each visit writing all four ways
 invalid, then the shared entries of classes 0 to 7, each restarted with
-ct = 0 and cprev = 0. Descriptors accepted before cycle w+1 are handled with
+epoch = E, ct = 0 and cprev = 0. Descriptors accepted before cycle w+1 are handled with
 the old key and table. ``STATUS.INIT_BUSY`` is high from the request to the
 end of the sweep.
 

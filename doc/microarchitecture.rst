@@ -63,9 +63,9 @@ Signal           Dir   Meaning
 sch_op_s1        out   Operation word at S1 (``AFD_OP_*`` layout). Kind NONE is an
                        empty slot. LEN is zero for all but descriptors. For a read
                        command and set visits SIG[13:0] holds the index (way in
-                       [13:12], set in [11:0]). For flush markers and shared visits
-                       CLS holds the class. Commands take SIG, CLS, PROF and PIN
-                       from ``cfg_cmd_*``.
+                       [13:12], set in [11:0]). For flush markers, flush visits
+                       and shared visits CLS holds the class. Commands take SIG,
+                       CLS, PROF and PIN from ``cfg_cmd_*``.
 sch_init_start   out   Pulse in the cycle the first init visit is stamped; the
                        configuration loads the working hash key and age limit at
                        the end of that cycle
@@ -167,7 +167,15 @@ miss, and ``st_s6_row`` takes the youngest one for each way.
 The lookup precompares the key against the ways of ``st_s6_row`` in S6 and
 against the key of the op one ahead, so that the S7 loop holds only the
 bypass from the S8 register, a way select, the rollover add and the update
-mux.
+mux. A way taken from the S8 register does not always carry the key and the
+epoch of the op one ahead: set profile and install on a hit keep the stored
+epoch, and scrub and flush visits rewrite pinned ways of other flows. The S8
+register therefore carries two bits per way, whether the epoch was rewritten
+to the op's epoch and whether the way received the op's key, and the S7 match
+of a bypassed way is formed from these bits, the precomputed key equality and
+the stored fields. ``lk_s8_we`` marks only ways whose contents change, so a
+flush visit of a pinned way that already has the current mark, or an unpin of
+an unpinned flow, writes nothing.
 
 Result words
 ~~~~~~~~~~~~
