@@ -36,7 +36,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVERS) -Wno-fatal \
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 lint:
 	$(VL_LINT) $(RTL_SRCS)

@@ -156,11 +156,59 @@ def run_one(row, args):
     if build.returncode != 0:
         (work / "build.log").write_text(build.stdout + build.stderr)
         return "no build"
-    run = subprocess.run([str(work / "obj/sim"), f"+TEST={test}", "+SEED=1", "+verilator+rand+reset+2"],
+    run = subprocess.run([str(work / "obj/sim"), f"+TEST={test}", "+SEED=1", "+verilator+rand+reset+2",
+                          f"+LOGDIR={work}"],
                          cwd=work, capture_output=True, text=True)
     (work / "run.log").write_text(run.stdout + run.stderr)
     killed = run.returncode != 0 or "FAILED" in run.stdout
     return "killed" if killed else "survived"
+
+
+EQY_TEMPLATE = """[gold]
+read_slang -I {root}/rtl/include --top {top} {gold}
+prep -top {top}
+
+[gate]
+read_slang -I {root}/rtl/include --top {top} {gate}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+"""
+
+
+def prove_equivalent(row, args):
+    """Prove with eqy that the mutated module equals the original one."""
+    work = args.build / row["id"] / "equiv"
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "rtl").mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl", dirs_exist_ok=True)
+    if not apply(row, work):
+        return False
+    top = pathlib.Path(row["file"]).stem
+    files = [line.strip() for line in (ROOT / "rtl/brc_afd.f").read_text().splitlines()
+             if line.strip().startswith("rtl/")]
+    gold = " ".join(str(ROOT / f) for f in files)
+    gate = " ".join(str(work / f) for f in files)
+    config = work / "equiv.eqy"
+    config.write_text(EQY_TEMPLATE.format(root=ROOT, top=top, gold=gold, gate=gate))
+    proof = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "eqy")], cwd=work,
+                           capture_output=True, text=True)
+    (work / "eqy.log").write_text(proof.stdout + proof.stderr)
+    return proof.returncode == 0 and "Successfully proved designs equivalent" in proof.stdout
+
+
+def read_reasons(path):
+    reasons = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            ident, _, reason = line.partition(" ")
+            if ident.strip() and not ident.startswith("#"):
+                reasons[ident.strip()] = reason.strip()
+    return reasons
 
 
 def run(args):
@@ -170,20 +218,18 @@ def run(args):
     if units_file.exists():
         enabled = {l.split("#", 1)[0].strip() for l in units_file.read_text().splitlines()} - {""}
     rows = [r for r in table if (not args.ci or r["unit"] in enabled) and (not args.only or r["id"] in args.only)]
-    waived = {}
-    waiver_file = args.table.parent / "waivers.txt"
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            ident, _, reason = line.partition(" ")
-            if ident.strip():
-                waived[ident.strip()] = reason.strip()
+    waived = read_reasons(args.table.parent / "waivers.txt")
+    equivalent = read_reasons(args.table.parent / "equivalent.txt")
+    args.build = args.build.resolve()
     args.build.mkdir(parents=True, exist_ok=True)
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = list(pool.map(lambda row: run_one(row, args), rows))
     for row, result in zip(rows, results):
         note = ""
-        if result != "killed":
+        if result == "survived" and row["id"] in equivalent:
+            result = "equivalent" if prove_equivalent(row, args) else "survived, equivalence not proved"
+        if result not in ("killed", "equivalent"):
             if row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
             else:
