@@ -31,12 +31,16 @@ synthesis, so the reports name the unit of every cell and path.
 After the netlist is written, ``syn/synth_timing.tcl`` times it with OpenSTA
 at the slow corner and writes ``synth_timing.rpt`` next to the flow's cell
 report. Clocks are ideal and wires have no load at this point. Only data pins
-are timed, because the synchronized reset is not yet buffered: recovery and
-removal checks are switched off in this report and are timed in layout.
-``scripts/synth_report.py`` reads both reports and prints the cell, flop and
-macro counts, the area and the worst setup paths with their start and end
-points. It fails when a report or a section of it is missing, and it returns
-an error when any listed path has negative slack.
+are timed. Recovery and removal checks are switched off in this report,
+because the synchronized reset is not yet buffered, and they are timed in
+layout. ``scripts/synth_report.py`` reads both reports and prints the cell,
+flop and macro counts, the area and the worst setup paths with their start
+and end points. It fails when a report or a section of it is missing, and it
+returns an error when any listed path has negative slack.
+
+After a layout, ``syn/signoff.tcl`` writes ``signoff.rpt`` with the worst
+setup and hold path of each corner on extracted wires, recovery and removal
+included, the number of failing endpoints and the router's DRC count.
 
 Commands::
 
@@ -56,7 +60,7 @@ design that is built:
 Ports                       Input max  Input min  Output max Output min
 =========================== ========== ========== ========== ==========
 Block ports                 780        60         780        0
-Unit ports                  1302       250        1302       -200
+Unit ports                  1302       250        1302       -240
 =========================== ========== ========== ========== ==========
 
 Block ports are those of ``brc_afd_top``. When a unit is built alone, its
@@ -68,7 +72,10 @@ setup checks of the two units add up to the check of the path between them.
 For hold, a unit output must not change before 200 ps after the clock edge at
 its port, and its own check adds the clock uncertainty on top. The receiving
 unit can therefore assume 250 ps. The uncertainty is counted once across the
-boundary, and each side covers its own clock tree.
+boundary, and each side covers its own clock tree. Outputs are held 40 ps
+longer than that (-240 ps), because hold is repaired before detailed routing
+and the extracted clock tree reaches the output flops up to 33 ps sooner than
+estimated.
 
 Exceptions, each with its reason:
 
@@ -89,15 +96,49 @@ Exceptions, each with its reason:
 
 Hold is repaired before detailed routing on estimated wires, with a margin
 of 30 ps (``HOLD_SLACK_MARGIN``) that covers the change to extracted wires.
+A margin of 60 ps stopped at the buffer limit of the repair in the drop
+decision layout, because it pads every unit input.
 The clock period is never changed to meet timing, and a path that fails is
 fixed in the RTL.
 
 Results
 -------
 
-RESULTS
+Synthesis of the full-size design at the slow corner, measured with
+``make BUILD=build synth``:
+
+=============================== ==========================================
+Figure                          Value
+=============================== ==========================================
+Cells                           102,896 (102,830 standard cells)
+Flops                           13,433
+Latches                         0
+Macros                          64 fakeram7_2048x39, 2 fakeregfile_128x64
+Area                            228,889 µm² (215,197 in macros)
+Worst setup slack, data pins    +450.9 ps
+=============================== ==========================================
+
+No path has negative slack after synthesis. The 200 worst endpoints all
+belong to one loop: the active-bank flop ``cfg_bank`` in the configuration
+selects the averaging and step shifts of each class, which feed the shifters
+and the 40-bit carry chain of the queue average and the AR step candidates
+in the fair-share controller. The bank select fans out through a buffer
+chain of about 400 ps before it reaches the shifters.
+
+Layout of ``brc_afd_decide``, measured with
+``make BUILD=build pnr DESIGN_NAME=brc_afd_decide``:
+
+DECIDE
 
 Not run
 -------
 
-NOTRUN
+The following were not run:
+
+* Layout of the whole block and of every unit other than the drop decision.
+  The macros and the store, lookup and configuration units are not placed,
+  so the wire delay of the paths from the location table to the way-bank
+  macros is not measured.
+* Timing of the block with placed wires. The post-synthesis figures use
+  ideal clocks and no wire load.
+* The gate-level netlist test in Icarus Verilog.

@@ -13,6 +13,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE :=
 
+# slow-corner timing of the netlist, written to synth_timing.rpt
+export POST_SYNTH_TCL = $(BRC_ROOT)/syn/synth_timing.tcl
+# per-corner slack of the routed design, written to signoff.rpt
+export POST_FINAL_REPORT_TCL = $(BRC_ROOT)/syn/signoff.tcl
+
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
@@ -25,6 +30,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Hold is repaired on estimated wires before detailed routing, and nothing
+# repairs it afterwards. The margin covers the change to extracted wires.
+export HOLD_SLACK_MARGIN ?= 30
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

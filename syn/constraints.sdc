@@ -1,20 +1,81 @@
 # 384 MHz, times in picoseconds
 set clk_period 2604
-set input_max 780
-set input_min 60
-set output_max 780
-set output_min 0
+set design $::env(DESIGN_NAME)
+
+# block port budgets
+set block_input_max 780
+set block_input_min 60
+set block_output_max 780
+set block_output_min 0
+
+# A unit's ports share the period evenly with the unit on the other side.
+# For hold, a unit output must not change before 200 ps after the clock edge
+# at its port, and its own check adds the clock uncertainty on top. The
+# receiver can therefore assume 250 ps, so the uncertainty is counted once
+# across the boundary and each side pays for its own clock tree.
+set unit_input_max [expr { $clk_period / 2 }]
+set unit_input_min 250
+set unit_output_max [expr { $clk_period / 2 }]
+
+# Outputs are held 40 ps beyond the boundary. Hold is repaired before
+# detailed routing, and the extracted clock tree then reaches the output
+# flops up to 33 ps sooner than estimated.
+set unit_output_min -240
 
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock core_clock -max $input_max $data_inputs
-set_input_delay -clock core_clock -min $input_min $data_inputs
-set_output_delay -clock core_clock -max $output_max [all_outputs]
-set_output_delay -clock core_clock -min $output_min [all_outputs]
+if { $design == "brc_afd_top" } {
+  set block_inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set block_outputs [all_outputs]
+} else {
+  set unit_inputs [delete_from_list [all_inputs] [get_ports clk]]
+  set unit_outputs [all_outputs]
+  set_input_delay -clock core_clock -max $unit_input_max $unit_inputs
+  set_input_delay -clock core_clock -min $unit_input_min $unit_inputs
+  set_output_delay -clock core_clock -max $unit_output_max $unit_outputs
+  set_output_delay -clock core_clock -min $unit_output_min $unit_outputs
 
-# rst_n is asynchronous and passes a two-flop synchronizer before any logic
-set_input_delay -clock core_clock -max $input_max [get_ports rst_n]
-set_input_delay -clock core_clock -min $input_min [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+  # unit ports that are also block ports keep the block budget
+  set shared_ports [get_ports -quiet {desc_* vrd_* q_depth* apb_*}]
+  set block_inputs [get_ports -quiet $shared_ports -filter "direction == input"]
+  set block_outputs [get_ports -quiet $shared_ports -filter "direction == output"]
+}
+
+if { [llength $block_inputs] > 0 } {
+  set_input_delay -clock core_clock -max $block_input_max $block_inputs
+  set_input_delay -clock core_clock -min $block_input_min $block_inputs
+}
+if { [llength $block_outputs] > 0 } {
+  set_output_delay -clock core_clock -max $block_output_max $block_outputs
+  set_output_delay -clock core_clock -min $block_output_min $block_outputs
+}
+
+if { $design == "brc_afd_top" } {
+  # rst_n only reaches the two-flop synchronizer, which asserts reset
+  # asynchronously and retimes its release to clk.
+  set_false_path -from [get_ports rst_n]
+}
+
+if { $design == "brc_afd_decide" } {
+  # lk_res_s8 comes straight from the lookup S8 register, and the profile
+  # index passes through to the configuration and returns as
+  # cfg_prof_weight and cfg_prof_floor in the same cycle. The index must
+  # leave by 600 ps, so the configuration has until mid-period for its
+  # table mux.
+  set_input_delay -clock core_clock -max 300 [get_ports lk_res_s8*]
+  set_output_delay -clock core_clock -max [expr { $clk_period - 600 }] \
+    [get_ports {dec_prof_bank dec_prof_idx*}]
+}
+
+# dec_vrd_pop is vrd_ready gated by vrd_valid, and its hold padding from the
+# 60 ps block minimum takes most of a half period at the slow corner. The
+# scheduler only adds it to the credit count, so it may arrive by 1,804 ps.
+set pop_arrival 1804
+if { $design == "brc_afd_decide" } {
+  set_output_delay -clock core_clock -max [expr { $clk_period - $pop_arrival }] \
+    [get_ports dec_vrd_pop]
+}
+if { $design == "brc_afd_sched" } {
+  set_input_delay -clock core_clock -max $pop_arrival [get_ports dec_vrd_pop]
+}
