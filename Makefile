@@ -94,11 +94,17 @@ synth:
 		WORK_HOME=$(abspath $(BUILD)/syn) synth
 	$(PYTHON) scripts/synth_report.py $(BUILD)/syn
 
+# the block is laid out unit by unit, because its logic is far above 40,000 cells
+PNR_UNITS ?= brc_afd_decide
+
 pnr:
 	mkdir -p $(BUILD)/pnr
-	cd $(BUILD)/pnr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(abspath syn/config.mk) BRC_ROOT=$(abspath .) \
-		WORK_HOME=$(abspath $(BUILD)/pnr)
+	for unit in $(PNR_UNITS); do \
+		(cd $(BUILD)/pnr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_NAME=$$unit \
+			DESIGN_CONFIG=$(abspath syn/config.mk) BRC_ROOT=$(abspath .) \
+			WORK_HOME=$(abspath $(BUILD)/pnr)) || exit 1; \
+		cat $(BUILD)/pnr/reports/asap7/$$unit/base/signoff.rpt; \
+	done
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --ci

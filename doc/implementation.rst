@@ -60,7 +60,7 @@ design that is built:
 Ports                       Input max  Input min  Output max Output min
 =========================== ========== ========== ========== ==========
 Block ports                 780        60         780        0
-Unit ports                  1302       250        1302       -240
+Unit ports                  1302       250        1302       -200
 =========================== ========== ========== ========== ==========
 
 Block ports are those of ``brc_afd_top``. When a unit is built alone, its
@@ -72,10 +72,7 @@ setup checks of the two units add up to the check of the path between them.
 For hold, a unit output must not change before 200 ps after the clock edge at
 its port, and its own check adds the clock uncertainty on top. The receiving
 unit can therefore assume 250 ps. The uncertainty is counted once across the
-boundary, and each side covers its own clock tree. Outputs are held 40 ps
-longer than that (-240 ps), because hold is repaired before detailed routing
-and the extracted clock tree reaches the output flops up to 33 ps sooner than
-estimated.
+boundary, and each side covers its own clock tree.
 
 Exceptions, each with its reason:
 
@@ -95,9 +92,7 @@ Exceptions, each with its reason:
   the slow corner. The scheduler only adds it to its credit count.
 
 Hold is repaired before detailed routing on estimated wires, with a margin
-of 30 ps (``HOLD_SLACK_MARGIN``) that covers the change to extracted wires.
-A margin of 60 ps stopped at the buffer limit of the repair in the drop
-decision layout, because it pads every unit input.
+of 30 ps (``HOLD_SLACK_MARGIN``) for the change to extracted wires.
 The clock period is never changed to meet timing, and a path that fails is
 fixed in the RTL.
 
@@ -128,7 +123,20 @@ chain of about 400 ps before it reaches the shifters.
 Layout of ``brc_afd_decide``, measured with
 ``make BUILD=build pnr DESIGN_NAME=brc_afd_decide``:
 
-DECIDE
+====================== ============== ==============
+Figure                 Slow (WC)      Fast (BC)
+====================== ============== ==============
+Worst setup slack      +173.0 ps      +215.3 ps
+Worst hold slack       +62.3 ps       -3.0 ps
+====================== ============== ==============
+
+Detailed routing completes with no DRC violation. One endpoint fails hold
+at the fast corner: the unit output ``dec_cnt_admit``, by 3.0 ps against its
+200 ps minimum. Hold was repaired to the 30 ps margin on global-route wires,
+and the extracted clock tree reaches the output flops sooner than estimated,
+which took 33 ps from this path. A margin of 60 ps stopped at the buffer
+limit of the repair, because it pads every unit input as well. The drop
+decision therefore does not yet meet the layout target.
 
 Not run
 -------

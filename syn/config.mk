@@ -32,7 +32,7 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Hold is repaired on estimated wires before detailed routing, and nothing
-# repairs it afterwards. The margin covers the change to extracted wires.
+# repairs it afterwards. The margin absorbs the change to extracted wires.
 export HOLD_SLACK_MARGIN ?= 30
 
 export CORE_UTILIZATION ?= 40

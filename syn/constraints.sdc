@@ -16,11 +16,7 @@ set block_output_min 0
 set unit_input_max [expr { $clk_period / 2 }]
 set unit_input_min 250
 set unit_output_max [expr { $clk_period / 2 }]
-
-# Outputs are held 40 ps beyond the boundary. Hold is repaired before
-# detailed routing, and the extracted clock tree then reaches the output
-# flops up to 33 ps sooner than estimated.
-set unit_output_min -240
+set unit_output_min -200
 
 create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clock]

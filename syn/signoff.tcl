@@ -1,0 +1,34 @@
+# per-corner slack of the routed design on extracted wires
+
+set signoff_report $::env(REPORTS_DIR)/signoff.rpt
+set report [open $signoff_report w]
+
+foreach scene {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -scenes $scene \
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    if { [llength $paths] == 0 } {
+      puts $report "$scene $check none"
+      continue
+    }
+    set path [lindex $paths 0]
+    puts $report [format "%s %s %.1f %s %s" $scene $check [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+
+# the detailed router lists one violation per "violation type" line
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if { [file exists $drc_file] } {
+  set drc [open $drc_file r]
+  set violations [regexp -all -line {^\s*violation type} [read $drc]]
+  close $drc
+  puts $report "drc $violations"
+} else {
+  puts $report "drc missing"
+}
+
+puts $report "setup violations [sta::endpoint_violation_count max]"
+puts $report "hold violations [sta::endpoint_violation_count min]"
+close $report

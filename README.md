@@ -66,7 +66,7 @@ The test command is `.ci/run`, which checks the tools and runs `make ci`.
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | The mutant table's rows of the units enabled in CI |
 | `make synth` | Full-size synthesis in the OpenROAD flow with timing at the slow corner |
-| `make pnr` | Layout of one unit (`DESIGN_NAME=...`) in the OpenROAD flow |
+| `make pnr` | Layout unit by unit (`PNR_UNITS=...`) in the OpenROAD flow, with the signoff report of each |
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, SymbiYosys, the
 OpenROAD flow with the ASAP7 platform, Python 3 with NumPy.
@@ -91,6 +91,7 @@ this repository's RTL, with the settings stated.
 | Formal proofs | pass | 3 of 3: verdict FIFO, scheduler credits, slots and progress bound, store macro ownership | `make formal` |
 | Mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (see the mutant table) | `make mutants` |
 | Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +450.9 ps; 102,896 cells, 13,433 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64 | `make synth` |
+| Layout of the drop decision unit | routed, no DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC violations, setup +173.0 ps (WC) and +215.3 ps (BC), hold +62.3 ps (WC) and -3.0 ps (BC) at one endpoint | `make pnr` |
 
 The experiments run at T_w = 2^14 cycles for about 30 windows and measure
 the admitted bytes that leave the egress queue over the last ten windows.
@@ -109,11 +110,14 @@ verdicts. The controller settings written by the tests, class 0:
 
 ## Known issues
 
-- Layout: `make pnr` lays out one unit at a time, because the logic is far
-  above 40,000 cells. A full sign-off layout of every unit at both corners,
-  and the gate-level test of the synthesized netlist in Icarus from unknown
-  state, have not been run. The release checks of `make pnr` are therefore
-  open.
+- Layout is done unit by unit, because the block's 102,830 standard cells
+  are far above 40,000; the table stays full size because it is held in
+  macros. Only the drop decision unit has been laid out. It misses the hold
+  target by 3.0 ps at the fast corner on one output (`dec_cnt_admit`) after
+  six attempts at the hold margin and port budgets; the best figure is
+  -3.0 ps. The other units, placed-wire timing of the whole block and the
+  gate-level test of the synthesized netlist in Icarus from unknown state
+  have not been run, so the release checks of `make pnr` are open.
 - The synthesized design has 102,896 cells and 13,433 flops, above the
   40,000 to 50,000 cells estimated in the architecture. The fair-share
   controller (eight 40-bit average datapaths), the drop decision and the
