@@ -133,7 +133,8 @@ Running the tests
 ~~~~~~~~~~~~~~~~~
 
 ``make test`` builds the testbench twice, with ``EPOCH_W`` of 12 and of 6, and
-runs the list ``dv/tests/tests.txt``. Each line names a test, the epoch width
+runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt`` and
+``dv/tests/cov_tests.txt``. Each line names a test, the epoch width
 of the build and a seed, optionally followed by plusargs. Every run starts
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
 and writes its log and any experiment files into ``build/runs``. A test
@@ -255,6 +256,50 @@ The functional tests are in ``dv/tests/brc_afd_tests_pkg.sv``.
        ``exp_commit``
      - see `Experiments`_
      - fairness targets, see `Experiments`_
+
+Design-review and coverage tests
+--------------------------------
+
+The tests in ``dv/tests/brc_afd_review_tests_pkg.sv`` each reach one case of
+the design review (``doc/design_review.rst``) and check that the case really
+occurred, besides the scoreboard's checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case
+   * - ``review_shared_profile``
+     - overflow flows of two classes charged to their shared entries with
+       shared profiles of different weights, swapped by a commit under
+       traffic
+   * - ``review_flush_classes``
+     - sets holding live flows of several classes, one class flushed, and new
+       keys that must reuse only the flushed ways
+   * - ``review_flush_saturated``
+     - a flush under a descriptor in every cycle; the sweep ends through
+       forced slots within 32 x 4,096 cycles and a second flush is accepted
+   * - ``review_unpin_aging_fast``, ``review_unpin_aging_slow``
+     - pinned flows idle far past AGE_LIMIT, unpinned, then sending again,
+       with the scrub fast and slow
+   * - ``review_first_cycle``
+     - a descriptor and an access in the first cycle after reset, after the
+       init sweep and after an init sweep caused by a hash key write
+   * - ``review_evict_in_flight``
+     - delete, install eviction, flush marker and aging of a flow whose
+       descriptors are in the pipeline
+
+The tests in ``dv/tests/brc_afd_cov_tests_pkg.sv`` close coverage gaps:
+``long_windows`` (T_w of 2^17 to 2^20), ``ar_min_step``, ``scrub_forced`` (a
+scrub pass past its deadline under full load), ``evict_in_flight``,
+``install_evict_status``, ``rand_config`` (random shadow banks committed under
+traffic) and ``saturate_ways``. ``make coverage`` runs every list with line,
+branch, toggle and user coverage and checks 90% of lines and branches and
+every cover point of ``dv/coverage/brc_afd_cover.sv`` and the checkers.
+Verilator counts procedural code and conditional operators only, so
+continuous assignments without one carry no line point; toggle coverage is
+reported for them and is not gated.
 
 Experiments
 -----------
@@ -439,8 +484,4 @@ Not yet covered
   experiment measures the throughput it protects.
 * ``exp_weighted`` uses constant-rate sources. Weighted AIMD sources, as in
   section 3.3.3 of the paper, are not run.
-* The scrub pass that falls behind its deadline and forces every fourth cycle
-  is not aimed at by any test.
-* No coverage run exists yet, so neither the cover points above nor line
-  and branch coverage are collected.
 * No test runs the synthesized netlist.
