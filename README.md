@@ -86,7 +86,7 @@ this repository's RTL, with the settings stated.
 | Five flows weighted 1:2:3:4:5, each offering twice its share | every flow within 5% | largest deviation 2.1% | `make test` (exp_weighted) |
 | The same at line rate from every flow, 1500-byte packets | every flow within 5% | largest deviation 3.6% | `make test` (exp_weighted_line) |
 | Fairness after a commit changing a weight and T_w | back to target within eight windows | Jain at least 0.97 from the second window on | `make test` (exp_commit) |
-| Line and branch coverage of the RTL | 90% | 100% of 886 lines and 360 branches, no exclusion; toggles 97.8% | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 100% of 888 lines and 358 branches, no exclusion; toggles 97.8% | `make coverage` |
 | Cover points of the verification plan | all hit | 97 of 97 | `make coverage` |
 | Formal proofs | pass | 3 of 3: verdict FIFO, scheduler credits, slots and progress bound, store macro ownership | `make formal` |
 | Mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (see the mutant table) | `make mutants` |
