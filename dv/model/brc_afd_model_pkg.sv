@@ -1108,25 +1108,9 @@ package brc_afd_model_pkg;
             rd[3] = cst_hit;
             rd[29:16] = cst_flow;
           end
-          12'h094: begin
-            rd   = res_val[0];
-            mask = res_mask[0];
-          end
-          12'h098: begin
-            rd   = res_val[1];
-            mask = res_mask[1];
-          end
-          12'h09c: begin
-            rd   = res_val[2];
-            mask = res_mask[2];
-          end
-          12'h0a0: begin
-            rd   = res_val[3];
-            mask = res_mask[3];
-          end
-          12'h0a4: begin
-            rd   = res_val[4];
-            mask = res_mask[4];
+          12'h094, 12'h098, 12'h09c, 12'h0a0, 12'h0a4: begin
+            rd   = res_val[3'((a - 12'h094) >> 2)];
+            mask = res_mask[3'((a - 12'h094) >> 2)];
           end
           12'h100: begin
             shadow = 1;
