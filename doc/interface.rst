@@ -254,7 +254,8 @@ An operation started in cycle t carries the following values of cycle t:
   same cycle;
 * the default profile and the shared profile of its class from the active
   bank;
-* for a descriptor, the LFSR sample u (see `Drop decision`_).
+* for a descriptor, the LFSR sample u (see `LFSR`_) and the window
+  fraction f (see `Rate metering`_).
 
 Slots
 ~~~~~
@@ -517,6 +518,10 @@ An operation is stamped with ``kc = k - 14`` of its window and
 R = cprev is the count of the previous window and C = ct the count of the
 current window, both after the update of the descriptor.
 
+The window fraction of a descriptor is ``f = p >> (k - 8)``, where p is the
+window counter in the cycle the descriptor is accepted and k = 14 + kc. It
+runs from 0 to 255 over every window, whatever its length.
+
 Fair share
 ----------
 
@@ -549,12 +554,39 @@ update cycle. Every class therefore steps once within the eight cycles that
 follow an update cycle, at its first visit after it. When class c steps in
 cycle t, with ``a = avg_c(t) >> 16``::
 
-    a >= QMAX :  AR' = AR - (AR >> dec_shift)
-    a <  QMIN :  AR' = AR + max(AR >> inc_shift, 1)
-    otherwise :  AR' = AR
+    a >= QMAX                       :  AR' = AR - (AR >> dec_shift)
+    a <  QMIN and (H_c or not S_c)  :  AR' = AR + max(AR >> inc_shift, 1)
+    otherwise                       :  AR' = AR
 
+AR' is computed without overflow, on 25 bits, and the clamp below brings it
+back to 24 bits.
 QMIN, QMAX and the shifts are those of class c in the bank active in cycle
-t. A class that does not step in cycle t has AR' = AR. In every cycle, for
+t. H_c and S_c are the held and seen flags of class c in cycle t.
+
+H_c and S_c let AR rise below QMIN only while a flow of the class is held
+back by its allotment, or while the class has had no traffic for a whole
+window. Responsive sources that have just halved their rates let the
+averaged depth fall below QMIN while no flow is limited, and AR would
+otherwise climb until no allotment binds.
+
+A descriptor accepted in cycle t whose hold bit (see `Drop decision`_) is 1
+sets H_c of its class at the end of cycle t+12. H_c is cleared at the end of
+every cycle in which class c steps, unless a descriptor sets it at the end of
+that same cycle, so a flag set in a step cycle is first seen at the next
+step. Descriptors accepted up to 20 cycles before a step can therefore
+count for it with t_update = 8, and an AR that stops binding can rise by one
+more increment.
+
+S_c records traffic over whole windows. Each class has two bits, cur_c and
+prev_c, and S_c = cur_c or prev_c. Every descriptor accepted in cycle t sets
+cur_c of its class at the end of cycle t+12. At the end of a boundary cycle,
+prev_c takes cur_c, including a set in that cycle, and cur_c is cleared. S_c
+is therefore clear only after a whole window without a descriptor of the
+class.
+
+H_c, cur_c and prev_c are clear in T0, and a commit does not change them.
+
+A class that does not step in cycle t has AR' = AR. In every cycle, for
 every class::
 
     AR(t+1) = min(max(AR', ARMIN), ARMAX)
@@ -571,35 +603,92 @@ Drop decision
 
 The profile of the verdict (see `Descriptor`_) selects a weight W (16 bits,
 unsigned, 8 fraction bits) and a floor F (21 bits, bytes per 2^14 cycles)
-from the operation's stamped bank. With the stamped AR, kc, kp and u::
+from the operation's stamped bank. ALLOW is the ``WIN_ALLOW`` value of the
+stamped bank. With the stamped AR, kc, kp and u, and the window fraction f
+of the descriptor::
 
     A14    = max((W * AR) >> 11, F)
     Aprev  = min(A14 << kp, 2^28 - 1)
     Acur   = min(A14 << kc, 2^28 - 1)
-    drop_r = R > Aprev  and  u * R < (R - Aprev) * 2^16
-    drop_c = C > Acur   and  u * C < (C - Acur) * 2^16
+    ARel   = (AR * (f + 1)) >> 8
+    Fel    = (F * (f + 1)) >> 8
+    Ael    = min(max((W * ARel) >> 11, Fel) << kc, 2^28 - 1)
+             + min(ALLOW, Acur >> 3)
+    over   = C > min(Ael, Acur)
+    gate   = over  or  R > 2 * Aprev
+    drop_r = gate  and  Aprev * 2^16 < R * (2^16 - u)
+    drop_c = Acur * 2^16 < C * (2^16 - u)
     admit  = not (drop_r or drop_c)
+    hold   = over  and  W != 0
 
-All arithmetic is on unsigned integers without overflow. drop_r is the V-WFQ
-rule with R_i = R against the allotment scaled to the previous window's
-length. drop_c applies the same rule, with the same sample, to the bytes
-already seen in the current window against the current window's allotment,
-so that a flow that is silent in alternate windows is still held to its
-share. A flow whose R and C are both within their allotments is never
-dropped.
+All arithmetic is on unsigned integers without overflow, and 2^16 - u is a
+17-bit factor, because u can be zero.
+
+drop_r is the V-WFQ rule with R_i = R against the allotment Aprev, scaled to
+the length of the previous window: the packet is dropped with probability
+(R - Aprev) / R. drop_c applies the same rule, with the same sample, to the
+bytes C seen so far in the current window against the allotment Acur of the
+whole current window, so that a flow that is silent in alternate windows,
+with R of zero, is still dropped once its count passes Acur. Such a flow
+admits about Acur * (1 + ln(C_end / Acur)) bytes in a window in which it
+sends C_end.
+
+Ael is the allotment of the part of the current window that has elapsed,
+rounded up to the next 1/256 of the window, plus an allowance for the first
+packets of a window. The allowance is ALLOW bytes, but at most an eighth of
+Acur, so that small allotments are not swamped by it. The formula, with AR
+and F scaled and truncated separately, is the rule. A flow is over when its
+count C is above Ael, or above Acur when that is smaller.
+
+drop_r applies only while the flow is over, or while R is more than twice
+Aprev. R lags by up to two windows, and a responsive source that has already
+cut its rate would otherwise be dropped for the rest of the window and cut
+again at every loss. A flow far above its share is never exempt, because
+R > 2 * Aprev keeps drop_r on, so the exemption is limited to flows within a
+factor of two of their allotment. The gate is a departure from the V-WFQ
+rule, chosen for responsive sources: a flow with Aprev < R <= 2 * Aprev is
+not dropped by drop_r while its count stays within the elapsed allotment.
+An unresponsive flow at m times its allotment, with 1 < m <= 2, therefore
+admits up to about A * (1 + min(ALLOW, Acur / 8) / Acur) per window. A flow
+whose C has passed Acur is always over. C is a count from the start of the
+window, so bytes sent before a cut keep a flow over for part of the window
+after it.
+
+The hold bit of a descriptor sets the held flag of its class (see `Fair
+share`_). A flow with a weight of zero is left out, because raising AR frees
+nothing for it.
+
+A flow whose R is within Aprev and whose C is within Acur is never dropped.
+Both counts are per window, so a flow of large packets whose rate is below
+its allotment can still be dropped in a window in which the packet
+boundaries put its count above it. ALLOW takes any value from 0 to 16,383.
+The reset value of 3,000 bytes covers two 1,500-byte packets, and the cap
+of Acur / 8 applies below an allotment of 24,000 bytes.
 
 LFSR
 ~~~~
 
-The LFSR is 16 bits and is never zero. One step is::
+The LFSR state s is 31 bits and is never zero. One step is::
 
-    s' = {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]}
+    s' = {s[29:0], s[30] ^ s[27] ^ s[25] ^ s[23] ^ s[15] ^ s[9] ^ s[8] ^ s[4]}
 
-The sample u of a descriptor is the LFSR state in the cycle it is accepted.
-At the end of every cycle in which a descriptor is accepted, the LFSR
-advances 16 steps. It holds ``LFSR_SEED`` in T0, and a write to
-``LFSR_SEED`` completing in cycle w loads the seed so that the LFSR holds it
-in cycle w, replacing any advance at the end of cycle w-1.
+The characteristic polynomial x^31 + x^26 + x^22 + x^21 + x^15 + x^7 + x^5 +
+x^3 + 1 is irreducible, and 2^31 - 1 is prime, so every nonzero
+state lies on one cycle of period 2^31 - 1. A flow that arrives in any fixed
+rotation of descriptors therefore samples every state in turn.
+
+The sample u of a descriptor is s[15:0] in the cycle it is accepted. At the
+end of every cycle in which a descriptor is accepted, the LFSR advances 16
+steps, so u is the 16 bits that the previous leap produced, or the low 16
+bits of the seed for the first descriptor after T0 or after a seed load, and
+consecutive samples are disjoint stretches of the sequence. For every j from 1 to 4, the
+bits u[15:8] of one sample and of the j-th sample after it are sixteen
+linearly independent functions of the state. The LFSR check script of the
+test suite checks the period and this property.
+
+The LFSR holds ``LFSR_SEED`` in T0, and a write to ``LFSR_SEED`` completing
+in cycle w loads the seed so that the LFSR holds it in cycle w, replacing any
+advance at the end of cycle w-1.
 
 Configuration and generations
 -----------------------------
@@ -651,8 +740,9 @@ The following complete with ``apb_pslverr`` high and change nothing:
 * a write to a read-only register;
 * a write with ``apb_pstrb`` other than 4'b1111;
 * a write of an out-of-range value: ``WIN_CFG.K`` outside 14 to 20,
-  ``TUPD_CFG`` below 8, ``LFSR_SEED`` of zero, ``AGE_LIMIT`` outside 2 to
-  AGE_MAX, ``SCRUB_CFG`` outside 4 to SCRUB_MAX, or ``CMD_CTRL.OP`` of 0 or 7;
+  ``TUPD_CFG`` below 8, ``LFSR_SEED`` with bits [30:0] all zero,
+  ``AGE_LIMIT`` outside 2 to AGE_MAX, ``SCRUB_CFG`` outside 4 to SCRUB_MAX,
+  or ``CMD_CTRL.OP`` of 0 or 7;
 * a write to the shadow bank or to ``COMMIT`` while a commit is pending;
 * a write to ``CMD_CTRL`` while a command is busy;
 * a write to ``FLUSH`` while ``STATUS.FLUSH_BUSY`` is high.
@@ -725,7 +815,7 @@ Offset  Name                 Type Reset        Fields
 0x008   COMMIT               WO   \-           [0] write 1 to request a commit;
                                                a write of 0 does nothing
 0x00C   FLUSH                WO   \-           [2:0] class to flush
-0x010   LFSR_SEED            RW   0xACE1       [15:0] seed, nonzero
+0x010   LFSR_SEED            RW   0x0000ACE1   [30:0] seed, nonzero
 0x014   AGE_LIMIT            RW   16 [#]_      [7:0] age limit in windows
 0x018   SCRUB_CFG            RW   SCRUB_MAX    [3:0] p, a pass every 2^p
                                                windows
@@ -761,6 +851,8 @@ Offset  Name                 Type Reset        Fields
                                                0x0C0 + 4c
 0x100   WIN_CFG              RW   16           [4:0] K, shadow bank
 0x104   TUPD_CFG             RW   1024         [23:0] N, shadow bank
+0x108   WIN_ALLOW            RW   3000         [13:0] ALLOW in bytes, shadow
+                                               bank
 0x200   CLS_QMIN[c]          RW   0x004000     [23:0] bytes, shadow bank
 0x204   CLS_QMAX[c]          RW   0x010000     [23:0] bytes, shadow bank
 0x208   CLS_ARMIN[c]         RW   0x000040     [23:0] AR format, shadow bank

@@ -35,6 +35,7 @@ localparam [11:0] AFD_REG_AR_STATUS = 12'h0c0;
 // shadow bank
 localparam [11:0] AFD_REG_WIN_CFG = 12'h100;
 localparam [11:0] AFD_REG_TUPD_CFG = 12'h104;
+localparam [11:0] AFD_REG_WIN_ALLOW = 12'h108;
 
 // class c at AFD_REG_CLS_BASE + AFD_REG_CLS_STRIDE * c
 localparam [11:0] AFD_REG_CLS_BASE = 12'h200;
@@ -94,13 +95,14 @@ localparam AFD_CLS_DPROF = 16;
 localparam AFD_CLS_SPROF = 20;
 
 // reset values, with the age and scrub limits of brc_afd_params.vh
-localparam [15:0] AFD_RST_LFSR_SEED = 16'hace1;
+localparam [30:0] AFD_RST_LFSR_SEED = 31'h0000_ace1;
 localparam [7:0] AFD_RST_AGE_LIMIT = (AFD_AGE_MAX < 16) ? AFD_AGE_MAX[7:0] : 8'd16;
 localparam [3:0] AFD_RST_SCRUB_SHIFT = AFD_SCRUB_MAX[3:0];
 localparam [31:0] AFD_RST_HASH_KEY_LO = 32'h9e37_79b9;
 localparam [31:0] AFD_RST_HASH_KEY_HI = 32'h7f4a_7c15;
 localparam [4:0] AFD_RST_WIN_K = 5'd16;
 localparam [23:0] AFD_RST_TUPD = 24'd1024;
+localparam [13:0] AFD_RST_WIN_ALLOW = 14'd3000;
 localparam [23:0] AFD_RST_QMIN = 24'h00_4000;
 localparam [23:0] AFD_RST_QMAX = 24'h01_0000;
 localparam [23:0] AFD_RST_ARMIN = 24'h00_0040;
