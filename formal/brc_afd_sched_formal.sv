@@ -12,7 +12,7 @@ module brc_afd_sched_formal #(
     input logic [7:0] cfg_gen,
     input logic [31:0] cfg_dprof,
     input logic [31:0] cfg_sprof,
-    input logic [15:0] cfg_seed,
+    input logic [30:0] cfg_seed,
     input logic cfg_seed_load,
     input logic cfg_init_req,
     input logic [3:0] cfg_scrub_shift,
@@ -98,11 +98,11 @@ module brc_afd_sched_formal #(
       (sch_op_s1[AFD_OP_SIG+:AFD_SET_W] == {AFD_SET_W{1'b0}});
   wire [5:0] take_s0 = {
     accept,
-    u_sched.take_mark_s0,
-    u_sched.take_cmd_s0,
-    u_sched.take_init_s0,
-    u_sched.take_flush_s0,
-    u_sched.take_scrub_s0
+    u_sched.sch_take_mark_s0,
+    u_sched.sch_take_cmd_s0,
+    u_sched.sch_take_init_s0,
+    u_sched.sch_take_flush_s0,
+    u_sched.sch_take_scrub_s0
   };
 
   // reset in the first cycle, free afterwards
@@ -152,7 +152,7 @@ module brc_afd_sched_formal #(
     end else begin
       owed        <= owed + OWED_W'(accept) - OWED_W'(vrd_transfer);
       dec_vrd_pop <= vrd_transfer;
-      ready_free  <= ~u_sched.init_busy_next & ~u_sched.force_next;
+      ready_free  <= ~u_sched.sch_init_busy_next & ~u_sched.sch_force_next;
       accepted    <= accept;
       cmd_busy    <= cfg_cmd_req | (cmd_busy & ~cmd_s1);
       cmd_since   <= cmd_s1 ? 4'd1 : (cmd_since == '1) ? cmd_since : cmd_since + 1'b1;
@@ -206,9 +206,10 @@ module brc_afd_sched_formal #(
       scrub_gap <= '0;
       flush_gap <= '0;
     end else begin
-      if (u_sched.take_scrub_s0 || !u_sched.sch_scrub_late || sch_init_busy) scrub_gap <= '0;
+      if (u_sched.sch_take_scrub_s0 || !u_sched.sch_scrub_late || sch_init_busy) scrub_gap <= '0;
       else if (scrub_gap != '1) scrub_gap <= scrub_gap + 1'b1;
-      if (u_sched.take_mark_s0 || u_sched.take_flush_s0 || !u_sched.sch_flush_run) flush_gap <= '0;
+      if (u_sched.sch_take_mark_s0 || u_sched.sch_take_flush_s0 || !u_sched.sch_flush_run)
+        flush_gap <= '0;
       else if (flush_gap != '1) flush_gap <= flush_gap + 1'b1;
     end
   end
@@ -259,10 +260,10 @@ module brc_afd_sched_formal #(
   // visit follows the marker or the previous visit within 34 cycles
   a_scrub_bound :
   assert property (@(posedge clk) !rst_n || !u_sched.sch_scrub_late || sch_init_busy ||
-                   u_sched.take_scrub_s0 || scrub_gap < GAP_W'(SCRUB_GAP - 1));
+                   u_sched.sch_take_scrub_s0 || scrub_gap < GAP_W'(SCRUB_GAP - 1));
 
   a_flush_bound :
-  assert property (@(posedge clk) !rst_n || !u_sched.sch_flush_run || u_sched.init_start_s0 ||
-                   u_sched.take_flush_s0 || flush_gap < GAP_W'(FLUSH_GAP - 1));
+  assert property (@(posedge clk) !rst_n || !u_sched.sch_flush_run || u_sched.sch_init_start_s0 ||
+                   u_sched.sch_take_flush_s0 || flush_gap < GAP_W'(FLUSH_GAP - 1));
 
 endmodule

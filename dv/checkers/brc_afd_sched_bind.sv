@@ -27,9 +27,11 @@ bind brc_afd_sched brc_afd_sched_chk #(
     .sch_scrub_active(sch_scrub_active),
     .sch_outstanding (sch_outstanding),
     .sch_lfsr        (sch_lfsr),
-    .sch_init_idx    (sch_init_idx),
-    .sch_scrub_idx   (sch_scrub_idx),
+    .sch_init_index  (sch_init_index),
+    .sch_scrub_index (sch_scrub_index),
     .sch_scrub_late  (sch_scrub_late),
     .sch_flush_run   (sch_flush_run),
-    .take_s0         ({take_mark_s0, take_cmd_s0, take_init_s0, take_flush_s0, take_scrub_s0})
+    .take_s0         ({
+      sch_take_mark_s0, sch_take_cmd_s0, sch_take_init_s0, sch_take_flush_s0, sch_take_scrub_s0
+    })
 );

@@ -6,7 +6,7 @@ module brc_afd_sched_chk #(
     input logic desc_valid,
     input logic desc_ready,
     input logic dec_vrd_pop,
-    input logic [15:0] cfg_seed,
+    input logic [30:0] cfg_seed,
     input logic cfg_seed_load,
     input logic cfg_init_req,
     input logic cfg_cmd_req,
@@ -26,9 +26,9 @@ module brc_afd_sched_chk #(
     input logic sch_flush_busy,
     input logic sch_scrub_active,
     input logic [5:0] sch_outstanding,
-    input logic [15:0] sch_lfsr,
-    input logic [12:0] sch_init_idx,
-    input logic [12:0] sch_scrub_idx,
+    input logic [30:0] sch_lfsr,
+    input logic [12:0] sch_init_index,
+    input logic [12:0] sch_scrub_index,
     input logic sch_scrub_late,
     input logic sch_flush_run,
     input logic [4:0] take_s0
@@ -39,10 +39,11 @@ module brc_afd_sched_chk #(
 
   localparam int LastVisit = AFD_SWEEP_VISITS - 1;
 
-  function automatic logic [15:0] leap(input logic [15:0] state);
-    logic [15:0] next = state;
+  // taps of x^31 + x^26 + x^22 + x^21 + x^15 + x^7 + x^5 + x^3 + 1, sixteen steps per leap
+  function automatic logic [30:0] leap(input logic [30:0] state);
+    logic [30:0] next = state;
     for (int step = 0; step < 16; step++) begin
-      next = {next[14:0], next[15] ^ next[13] ^ next[12] ^ next[10]};
+      next = {next[29:0], ^(next & 31'h4A80_8310)};
     end
     return next;
   endfunction
@@ -69,7 +70,7 @@ module brc_afd_sched_chk #(
   // reference state kept apart from the design
   int outstanding;
   logic first_cycle;
-  logic [15:0] lfsr_model;
+  logic [30:0] lfsr_model;
   logic [7:0] marks_model;
   logic [15:0] lfsr_expect_s1;
   int cmd_age;
@@ -78,20 +79,20 @@ module brc_afd_sched_chk #(
   logic cmd_waiting;
   logic mark_waiting;
 
-  wire [15:0] lfsr_now = (first_cycle || cfg_seed_load) ? cfg_seed : lfsr_model;
+  wire [30:0] lfsr_now = (first_cycle || cfg_seed_load) ? cfg_seed : lfsr_model;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= 0;
       first_cycle <= 1'b1;
-      lfsr_model <= 16'h0;
+      lfsr_model <= 31'h0;
       lfsr_expect_s1 <= 16'h0;
       marks_model <= 8'h0;
     end else begin
       outstanding <= outstanding + int'(accept) - int'(dec_vrd_pop);
       first_cycle <= 1'b0;
       lfsr_model <= accept ? leap(lfsr_now) : lfsr_now;
-      lfsr_expect_s1 <= lfsr_now;
+      lfsr_expect_s1 <= lfsr_now[15:0];
       if (kind_s1 == AFD_OPK_FLUSH_MARK) begin
         marks_model <= marks_model ^ (8'h1 << cls_s1);
       end
@@ -230,11 +231,15 @@ module brc_afd_sched_chk #(
 
   // lfsr
   a_lfsr_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_lfsr != 16'h0 || first_cycle);
+  assert property (@(posedge clk) disable iff (!rst_n) sch_lfsr != 31'h0 || first_cycle);
 
+  a_lfsr_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !first_cycle |-> sch_lfsr == lfsr_model);
+
+  // the sample is the low half of the state and can be zero
   a_lfsr_sample :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kind_s1 == AFD_OPK_DESC |-> lfsr_s1 == lfsr_expect_s1 && lfsr_s1 != 16'h0);
+      kind_s1 == AFD_OPK_DESC |-> lfsr_s1 == lfsr_expect_s1);
 
   // flush marks
   a_marks_stamped :
@@ -272,10 +277,10 @@ module brc_afd_sched_chk #(
 
   // sweeps
   a_init_idx_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(sch_init_idx) <= LastVisit);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sch_init_index) <= LastVisit);
 
   a_scrub_idx_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(sch_scrub_idx) <= LastVisit);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(sch_scrub_index) <= LastVisit);
 
   a_set_visit_sig :
   assert property (@(posedge clk) disable iff (!rst_n) is_set_visit_s1 |-> sig_s1[63:12] == 52'h0);
@@ -325,7 +330,7 @@ module brc_afd_sched_chk #(
 
   a_flush_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_flush_run && flush_gap >= 33 |-> take_s0[1] || (take_s0[2] && sch_init_idx == 13'd0));
+      sch_flush_run && flush_gap >= 33 |-> take_s0[1] || (take_s0[2] && sch_init_index == 13'd0));
 
   c_init_restart :
   cover property (@(posedge clk) disable iff (!rst_n) sch_init_busy && cfg_init_req);
