@@ -31,11 +31,23 @@ VL_SIM_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVERS) -Wno-fatal \
 	--x-initial unique --x-assign unique -Irtl/include -j $(JOBS) \
 	-CFLAGS -O1
 
-.PHONY: all ci lint elab test test-unit test-top coverage formal synth pnr gates gate-case mutants clean
+.PHONY: all ci lint elab test test-unit test-top coverage formal equiv synth pnr gates gate-case mutants clean
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+CI_STAGES := lint test elab coverage formal mutants
+
+# every stage runs in turn and the time of each is printed at the end, also after a failure
+ci:
+	@status=0; summary=""; \
+	for stage in $(CI_STAGES); do \
+		start=$$(date +%s); \
+		$(MAKE) --no-print-directory $$stage || status=1; \
+		summary="$$summary$$(printf '%-9s %5d s' $$stage $$(( $$(date +%s) - start )))\n"; \
+		[ $$status -eq 0 ] || { summary="$${summary}$$stage failed\n"; break; }; \
+	done; \
+	printf "\nci stage times\n$$summary"; \
+	exit $$status
 
 lint:
 	for source in $(RTL_SRCS); do $(VERIBLE_FORMAT) --verify $$source || { echo "not in Verible format: $$source"; exit 1; }; done
@@ -67,6 +79,7 @@ test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
 	$(PYTHON) scripts/fairness.py $(BUILD)/runs
 
 test-unit:
+	$(PYTHON) scripts/lfsr_check.py
 	$(PYTHON) scripts/run_tests.py --unit dv/unit dv/model --build $(BUILD)/unit
 
 $(BUILD)/cov/e%/V$(TB_TOP): $(TB_DEPS)
@@ -86,6 +99,29 @@ formal:
 	for proof in $(FORMAL); do \
 		sby -f formal/$$proof.sby --prefix $(BUILD)/formal/$$proof || exit 1; \
 	done
+
+# The lookup and its submodules are proved sequentially equivalent after
+# synthesis to their sources at EQUIV_REV, the last commit before their
+# signals were renamed, whose lookup was laid out. Both sides read the
+# current include files.
+EQUIV_REV ?= 3e65a18
+EQUIV_SRCS := rtl/brc_afd_hash.v rtl/brc_afd_meter_roll.v rtl/brc_afd_update.v rtl/brc_afd_lookup.v
+YOSYS_ABC ?= yosys-abc
+
+equiv:
+	rm -rf $(BUILD)/equiv
+	mkdir -p $(BUILD)/equiv/gold/rtl
+	for source in $(EQUIV_SRCS); do \
+		git show $(EQUIV_REV):$$source > $(BUILD)/equiv/gold/$$source || exit 1; \
+	done
+	EQUIV_OUT=$(abspath $(BUILD)/equiv) EQUIV_GATE="$(abspath $(EQUIV_SRCS))" \
+		EQUIV_GOLD="$(addprefix $(abspath $(BUILD)/equiv/gold)/,$(EQUIV_SRCS))" \
+		TMPDIR=/tmp $(YOSYS) -l $(BUILD)/equiv/synth.log -c scripts/equiv.tcl > /dev/null \
+		|| (tail -20 $(BUILD)/equiv/synth.log; exit 1)
+	cd $(BUILD)/equiv && for side in gold gate; do grep -E '^(input|output) ' $$side.map > $$side.ports; done
+	cmp $(BUILD)/equiv/gold.ports $(BUILD)/equiv/gate.ports
+	cd $(BUILD)/equiv && $(YOSYS_ABC) -c "dsec -v gold.aig gate.aig" | tee dsec.log
+	grep -q "^Networks are equivalent" $(BUILD)/equiv/dsec.log
 
 synth:
 	mkdir -p $(BUILD)/syn

@@ -128,19 +128,19 @@ module brc_afd_fwd_formal #(
   logic [7:4][AFD_SET_W-1:0] store_set;
   logic [8:4][LOC_W-1:0] carried_row;
 
-  assign kind[3] = u_lookup.kind_s3;
-  assign kind[4] = u_lookup.kind_s4;
-  assign kind[5] = u_lookup.kind_s5;
-  assign kind[6] = u_lookup.kind_s6;
-  assign kind[7] = u_lookup.kind_s7;
-  assign reads[4] = u_lookup.reads_s4;
-  assign reads[5] = u_lookup.reads_s5;
-  assign reads[6] = u_lookup.reads_s6;
-  assign reads[7] = u_lookup.reads_s7;
-  assign set[4] = u_lookup.set_s4;
-  assign set[5] = u_lookup.set_s5;
-  assign set[6] = u_lookup.set_s6;
-  assign set[7] = u_lookup.set_s7;
+  assign kind[3] = u_lookup.lk_kind_s3;
+  assign kind[4] = u_lookup.lk_kind_s4;
+  assign kind[5] = u_lookup.lk_kind_s5;
+  assign kind[6] = u_lookup.lk_kind_s6;
+  assign kind[7] = u_lookup.lk_kind_s7;
+  assign reads[4] = u_lookup.lk_reads_s4;
+  assign reads[5] = u_lookup.lk_reads_s5;
+  assign reads[6] = u_lookup.lk_reads_s6;
+  assign reads[7] = u_lookup.lk_reads_s7;
+  assign set[4] = u_lookup.lk_set_s4;
+  assign set[5] = u_lookup.lk_set_s5;
+  assign set[6] = u_lookup.lk_set_s6;
+  assign set[7] = u_lookup.lk_set_s7;
   assign set[8] = lk_s8_set;
   assign store_set[4] = u_store.st_s4_set;
   assign store_set[5] = u_store.st_s5_set;
@@ -152,7 +152,7 @@ module brc_afd_fwd_formal #(
   assign carried_row[7] = u_store.st_s7_loc_row;
   assign carried_row[8] = u_store.st_s8_loc_row;
 
-  wire [AFD_ROW_W-1:0] s7_view = u_lookup.view_s7;
+  wire [AFD_ROW_W-1:0] s7_view = u_lookup.lk_view_s7;
 
   // reset in the first cycle, free afterwards
   logic started = 1'b0;
@@ -327,10 +327,10 @@ module brc_afd_fwd_formal #(
 
   // every forwarding path and both kinds of collision are reached
   c_s7_loop :
-  cover property (@(posedge clk) rst_n && reads[7] && u_lookup.ahead_set_s7 && lk_s8_we != '0);
+  cover property (@(posedge clk) rst_n && reads[7] && u_lookup.lk_ahead_set_s7 && lk_s8_we != '0);
 
   c_s8_merge :
-  cover property (@(posedge clk) rst_n && reads[6] && u_lookup.near_s6 && lk_s8_we != '0);
+  cover property (@(posedge clk) rst_n && reads[6] && u_lookup.lk_near_s6 && lk_s8_we != '0);
 
   c_history_s9 :
   cover property (@(posedge clk) rst_n && reads[6] && u_store.st_s6_sel_s9 != '0);

@@ -44,91 +44,94 @@ module brc_afd_update #(
   `include "brc_afd_op.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NW = AFD_NUM_WAYS;
-  localparam EW = AFD_ENTRY_W;
-  localparam RW = AFD_RATE_W;
-  localparam CW = 2 * AFD_CNT_W;
+  localparam LK_NUM_WAYS = AFD_NUM_WAYS;
+  localparam LK_ENTRY_W = AFD_ENTRY_W;
+  localparam LK_RATE_W = AFD_RATE_W;
+  localparam LK_COUNT_W = 2 * AFD_CNT_W;
 
-  function [NW-1:0] lowest;
-    input [NW-1:0] x;
+  function [LK_NUM_WAYS-1:0] lk_lowest;
+    input [LK_NUM_WAYS-1:0] x;
     integer j;
     reg seen;
     begin
-      lowest = {NW{1'b0}};
-      seen   = 1'b0;
-      for (j = 0; j < NW; j = j + 1) begin
-        lowest[j] = x[j] & ~seen;
+      lk_lowest = {LK_NUM_WAYS{1'b0}};
+      seen = 1'b0;
+      for (j = 0; j < LK_NUM_WAYS; j = j + 1) begin
+        lk_lowest[j] = x[j] & ~seen;
         seen = seen | x[j];
       end
     end
   endfunction
 
-  function [AFD_WAY_W-1:0] encode;
-    input [NW-1:0] x;
+  function [AFD_WAY_W-1:0] lk_encode;
+    input [LK_NUM_WAYS-1:0] x;
     integer j;
     begin
-      encode = {AFD_WAY_W{1'b0}};
-      for (j = 0; j < NW; j = j + 1) begin
-        encode = encode | ({AFD_WAY_W{x[j]}} & j[AFD_WAY_W-1:0]);
+      lk_encode = {AFD_WAY_W{1'b0}};
+      for (j = 0; j < LK_NUM_WAYS; j = j + 1) begin
+        lk_encode = lk_encode | ({AFD_WAY_W{x[j]}} & j[AFD_WAY_W-1:0]);
       end
     end
   endfunction
 
   // kind decode
-  wire is_desc = lk_s7_kind == AFD_OPK_DESC;
-  wire is_install = lk_s7_kind == AFD_OPK_INSTALL;
-  wire is_unpin = lk_s7_kind == AFD_OPK_UNPIN;
-  wire is_setprof = lk_s7_kind == AFD_OPK_SETPROF;
-  wire is_delete = lk_s7_kind == AFD_OPK_DELETE;
-  wire is_lookup = lk_s7_kind == AFD_OPK_LOOKUP;
-  wire is_read = lk_s7_kind == AFD_OPK_READ;
-  wire is_marker = lk_s7_kind == AFD_OPK_FLUSH_MARK;
-  wire is_init_set = lk_s7_kind == AFD_OPK_INIT_SET;
-  wire is_init_shared = lk_s7_kind == AFD_OPK_INIT_SHARED;
-  wire is_flush_set = lk_s7_kind == AFD_OPK_FLUSH_SET;
-  wire is_scrub_set = lk_s7_kind == AFD_OPK_SCRUB_SET;
-  wire is_scrub_shared = lk_s7_kind == AFD_OPK_SCRUB_SHARED;
-  wire is_cmd = is_install | is_unpin | is_setprof | is_delete | is_lookup | is_read;
+  wire lk_is_desc_s7 = lk_s7_kind == AFD_OPK_DESC;
+  wire lk_is_install_s7 = lk_s7_kind == AFD_OPK_INSTALL;
+  wire lk_is_unpin_s7 = lk_s7_kind == AFD_OPK_UNPIN;
+  wire lk_is_setprof_s7 = lk_s7_kind == AFD_OPK_SETPROF;
+  wire lk_is_delete_s7 = lk_s7_kind == AFD_OPK_DELETE;
+  wire lk_is_lookup_s7 = lk_s7_kind == AFD_OPK_LOOKUP;
+  wire lk_is_read_s7 = lk_s7_kind == AFD_OPK_READ;
+  wire lk_is_marker_s7 = lk_s7_kind == AFD_OPK_FLUSH_MARK;
+  wire lk_is_init_set_s7 = lk_s7_kind == AFD_OPK_INIT_SET;
+  wire lk_is_init_shared_s7 = lk_s7_kind == AFD_OPK_INIT_SHARED;
+  wire lk_is_flush_set_s7 = lk_s7_kind == AFD_OPK_FLUSH_SET;
+  wire lk_is_scrub_set_s7 = lk_s7_kind == AFD_OPK_SCRUB_SET;
+  wire lk_is_scrub_shared_s7 = lk_s7_kind == AFD_OPK_SCRUB_SHARED;
+  wire lk_is_command_s7 = lk_is_install_s7 | lk_is_unpin_s7 | lk_is_setprof_s7 | lk_is_delete_s7
+      | lk_is_lookup_s7 | lk_is_read_s7;
 
   // way fields
-  wire [NW-1:0] valid;
-  wire [NW-1:0] pinned;
-  wire [NW-1:0] own_class;
-  wire [NW-1:0] old_mark;
+  wire [LK_NUM_WAYS-1:0] lk_valid_s7;
+  wire [LK_NUM_WAYS-1:0] lk_pinned_s7;
+  wire [LK_NUM_WAYS-1:0] lk_own_class_s7;
+  wire [LK_NUM_WAYS-1:0] lk_old_mark_s7;
 
   genvar w;
   generate
-    for (w = 0; w < NW; w = w + 1) begin : g_field
-      assign valid[w] = lk_s7_view[w*EW+AFD_E_VALID];
-      assign pinned[w] = lk_s7_view[w*EW+AFD_E_PIN];
-      assign own_class[w] = lk_s7_view[w*EW+AFD_E_CLS+:AFD_CLS_W] == lk_s7_cls;
-      assign old_mark[w] = lk_s7_view[w*EW+AFD_E_MARK] != lk_s7_mark;
+    for (w = 0; w < LK_NUM_WAYS; w = w + 1) begin : g_field
+      assign lk_valid_s7[w] = lk_s7_view[w*LK_ENTRY_W+AFD_E_VALID];
+      assign lk_pinned_s7[w] = lk_s7_view[w*LK_ENTRY_W+AFD_E_PIN];
+      assign lk_own_class_s7[w] = lk_s7_view[w*LK_ENTRY_W+AFD_E_CLS+:AFD_CLS_W] == lk_s7_cls;
+      assign lk_old_mark_s7[w] = lk_s7_view[w*LK_ENTRY_W+AFD_E_MARK] != lk_s7_mark;
     end
   endgenerate
 
   // hit, free and victim
-  wire [NW-1:0] hit_first = lowest(lk_s7_live & lk_s7_keq);
-  wire any_hit = |hit_first;
-  wire [NW-1:0] free_first = lowest(~lk_s7_live);
-  wire any_free = |free_first;
-  wire [NW-1:0] unpinned_first = lowest(~pinned);
+  wire [LK_NUM_WAYS-1:0] lk_hit_first_s7 = lk_lowest(lk_s7_live & lk_s7_keq);
+  wire lk_any_hit_s7 = |lk_hit_first_s7;
+  wire [LK_NUM_WAYS-1:0] lk_free_first_s7 = lk_lowest(~lk_s7_live);
+  wire lk_any_free_s7 = |lk_free_first_s7;
+  wire [LK_NUM_WAYS-1:0] lk_unpinned_first_s7 = lk_lowest(~lk_pinned_s7);
 
-  wire [NW-1:0] insert = {NW{~any_hit & (is_desc | is_install)}}
-      & (any_free ? free_first : (is_install ? unpinned_first : {NW{1'b0}}));
-  wire fallback = is_desc & ~any_hit & ~any_free;
+  wire [LK_NUM_WAYS-1:0] lk_insert_s7
+      = {LK_NUM_WAYS{~lk_any_hit_s7 & (lk_is_desc_s7 | lk_is_install_s7)}}
+      & (lk_any_free_s7 ? lk_free_first_s7
+      : (lk_is_install_s7 ? lk_unpinned_first_s7 : {LK_NUM_WAYS{1'b0}}));
+  wire lk_fallback_s7 = lk_is_desc_s7 & ~lk_any_hit_s7 & ~lk_any_free_s7;
 
   // rollover of the four ways and the shared record
-  wire [(NW+1)*RW-1:0] rolled;
+  wire [(LK_NUM_WAYS+1)*LK_RATE_W-1:0] lk_rolled_s7;
 
   generate
-    for (w = 0; w < NW; w = w + 1) begin : g_roll
+    for (w = 0; w < LK_NUM_WAYS; w = w + 1) begin : g_roll
       brc_afd_meter_roll #(
           .EPOCH_W(EPOCH_W)
       ) u_roll (
-          .lk_s7_rate (lk_s7_view[w*EW+AFD_E_EPOCH+:RW]),
+          .lk_s7_rate (lk_s7_view[w*LK_ENTRY_W+AFD_E_EPOCH+:LK_RATE_W]),
           .lk_s7_epoch(lk_s7_epoch),
           .lk_s7_len  (lk_s7_len),
-          .mtr_s7_rate(rolled[w*RW+:RW])
+          .mtr_s7_rate(lk_rolled_s7[w*LK_RATE_W+:LK_RATE_W])
       );
     end
   endgenerate
@@ -139,131 +142,150 @@ module brc_afd_update #(
       .lk_s7_rate (lk_s7_shared),
       .lk_s7_epoch(lk_s7_epoch),
       .lk_s7_len  (lk_s7_len),
-      .mtr_s7_rate(rolled[NW*RW+:RW])
+      .mtr_s7_rate(lk_rolled_s7[LK_NUM_WAYS*LK_RATE_W+:LK_RATE_W])
   );
 
   // new entry
-  wire [AFD_CNT_W-1:0] new_ct = {{(AFD_CNT_W - AFD_LEN_W) {1'b0}}, lk_s7_len};
-  wire [EW-1:0] new_entry;
+  wire [ AFD_CNT_W-1:0] lk_new_count_s7 = {{(AFD_CNT_W - AFD_LEN_W) {1'b0}}, lk_s7_len};
+  wire [LK_ENTRY_W-1:0] lk_new_entry_s7;
 
-  assign new_entry[AFD_E_VALID] = 1'b1;
-  assign new_entry[AFD_E_PIN] = is_install & lk_s7_pin;
-  assign new_entry[AFD_E_MARK] = lk_s7_mark;
-  assign new_entry[AFD_E_CLS+:AFD_CLS_W] = lk_s7_cls;
-  assign new_entry[AFD_E_PROF+:AFD_PROF_W] = is_desc ? lk_s7_dprof : lk_s7_prof;
-  assign new_entry[AFD_E_TAG+:AFD_TAG_W] = lk_s7_tag;
-  assign new_entry[AFD_E_EPOCH+:EPOCH_W] = lk_s7_epoch;
-  assign new_entry[AFD_E_CT+:AFD_CNT_W] = new_ct;
-  assign new_entry[AFD_E_CPREV+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
+  assign lk_new_entry_s7[AFD_E_VALID] = 1'b1;
+  assign lk_new_entry_s7[AFD_E_PIN] = lk_is_install_s7 & lk_s7_pin;
+  assign lk_new_entry_s7[AFD_E_MARK] = lk_s7_mark;
+  assign lk_new_entry_s7[AFD_E_CLS+:AFD_CLS_W] = lk_s7_cls;
+  assign lk_new_entry_s7[AFD_E_PROF+:AFD_PROF_W] = lk_is_desc_s7 ? lk_s7_dprof : lk_s7_prof;
+  assign lk_new_entry_s7[AFD_E_TAG+:AFD_TAG_W] = lk_s7_tag;
+  assign lk_new_entry_s7[AFD_E_EPOCH+:EPOCH_W] = lk_s7_epoch;
+  assign lk_new_entry_s7[AFD_E_CT+:AFD_CNT_W] = lk_new_count_s7;
+  assign lk_new_entry_s7[AFD_E_CPREV+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
 
   // per-way update
-  wire [NW-1:0] roll;
-  wire [NW-1:0] set_prof;
-  wire [NW-1:0] set_mark;
-  wire [NW-1:0] pin_on;
-  wire [NW-1:0] pin_off;
-  wire [NW-1:0] kill;
-  wire [NW-1:0] flush_hit;
+  wire [LK_NUM_WAYS-1:0] lk_roll_s7;
+  wire [LK_NUM_WAYS-1:0] lk_set_prof_s7;
+  wire [LK_NUM_WAYS-1:0] lk_set_mark_s7;
+  wire [LK_NUM_WAYS-1:0] lk_pin_on_s7;
+  wire [LK_NUM_WAYS-1:0] lk_pin_off_s7;
+  wire [LK_NUM_WAYS-1:0] lk_kill_s7;
+  wire [LK_NUM_WAYS-1:0] lk_flush_hit_s7;
 
   generate
-    for (w = 0; w < NW; w = w + 1) begin : g_way
-      wire [EW-1:0] old = lk_s7_view[w*EW+:EW];
-      wire [EW-1:0] upd;
+    for (w = 0; w < LK_NUM_WAYS; w = w + 1) begin : g_way
+      wire [LK_ENTRY_W-1:0] lk_old_entry_s7 = lk_s7_view[w*LK_ENTRY_W+:LK_ENTRY_W];
+      wire [LK_ENTRY_W-1:0] lk_updated_entry_s7;
 
-      assign flush_hit[w] = is_flush_set & valid[w] & own_class[w] & old_mark[w];
-      assign roll[w] = (is_desc & hit_first[w])
-          | (is_unpin & hit_first[w] & pinned[w])
-          | (is_scrub_set & valid[w] & pinned[w]);
-      assign set_prof[w] = (is_install | is_setprof) & hit_first[w];
-      assign pin_on[w] = is_install & hit_first[w] & lk_s7_pin;
-      assign pin_off[w] = is_unpin & hit_first[w] & pinned[w];
-      assign set_mark[w] = pin_on[w] | pin_off[w] | (flush_hit[w] & pinned[w]);
-      assign kill[w] = is_init_set
-          | (is_delete & hit_first[w])
-          | (flush_hit[w] & ~pinned[w])
-          | (is_scrub_set & valid[w] & ~pinned[w] & lk_s7_stale[w]);
+      assign lk_flush_hit_s7[w] = lk_is_flush_set_s7 & lk_valid_s7[w] & lk_own_class_s7[w]
+          & lk_old_mark_s7[w];
+      assign lk_roll_s7[w] = (lk_is_desc_s7 & lk_hit_first_s7[w])
+          | (lk_is_unpin_s7 & lk_hit_first_s7[w] & lk_pinned_s7[w])
+          | (lk_is_scrub_set_s7 & lk_valid_s7[w] & lk_pinned_s7[w]);
+      assign lk_set_prof_s7[w] = (lk_is_install_s7 | lk_is_setprof_s7) & lk_hit_first_s7[w];
+      assign lk_pin_on_s7[w] = lk_is_install_s7 & lk_hit_first_s7[w] & lk_s7_pin;
+      assign lk_pin_off_s7[w] = lk_is_unpin_s7 & lk_hit_first_s7[w] & lk_pinned_s7[w];
+      assign lk_set_mark_s7[w] = lk_pin_on_s7[w] | lk_pin_off_s7[w]
+          | (lk_flush_hit_s7[w] & lk_pinned_s7[w]);
+      assign lk_kill_s7[w] = lk_is_init_set_s7
+          | (lk_is_delete_s7 & lk_hit_first_s7[w])
+          | (lk_flush_hit_s7[w] & ~lk_pinned_s7[w])
+          | (lk_is_scrub_set_s7 & lk_valid_s7[w] & ~lk_pinned_s7[w] & lk_s7_stale[w]);
 
-      assign upd[AFD_E_VALID] = old[AFD_E_VALID] & ~kill[w];
-      assign upd[AFD_E_PIN] = (old[AFD_E_PIN] | pin_on[w]) & ~pin_off[w];
-      assign upd[AFD_E_MARK] = set_mark[w] ? lk_s7_mark : old[AFD_E_MARK];
-      assign upd[AFD_E_CLS+:AFD_CLS_W] = old[AFD_E_CLS+:AFD_CLS_W];
-      assign upd[AFD_E_PROF+:AFD_PROF_W] = set_prof[w] ? lk_s7_prof : old[AFD_E_PROF+:AFD_PROF_W];
-      assign upd[AFD_E_TAG+:AFD_TAG_W] = old[AFD_E_TAG+:AFD_TAG_W];
-      assign upd[AFD_E_EPOCH+:RW] = roll[w] ? rolled[w*RW+:RW] : old[AFD_E_EPOCH+:RW];
+      assign lk_updated_entry_s7[AFD_E_VALID] = lk_old_entry_s7[AFD_E_VALID] & ~lk_kill_s7[w];
+      assign lk_updated_entry_s7[AFD_E_PIN] = (lk_old_entry_s7[AFD_E_PIN] | lk_pin_on_s7[w])
+          & ~lk_pin_off_s7[w];
+      assign lk_updated_entry_s7[AFD_E_MARK] = lk_set_mark_s7[w]
+          ? lk_s7_mark : lk_old_entry_s7[AFD_E_MARK];
+      assign lk_updated_entry_s7[AFD_E_CLS+:AFD_CLS_W] = lk_old_entry_s7[AFD_E_CLS+:AFD_CLS_W];
+      assign lk_updated_entry_s7[AFD_E_PROF+:AFD_PROF_W] = lk_set_prof_s7[w]
+          ? lk_s7_prof : lk_old_entry_s7[AFD_E_PROF+:AFD_PROF_W];
+      assign lk_updated_entry_s7[AFD_E_TAG+:AFD_TAG_W] = lk_old_entry_s7[AFD_E_TAG+:AFD_TAG_W];
+      assign lk_updated_entry_s7[AFD_E_EPOCH+:LK_RATE_W] = lk_roll_s7[w]
+          ? lk_rolled_s7[w*LK_RATE_W+:LK_RATE_W] : lk_old_entry_s7[AFD_E_EPOCH+:LK_RATE_W];
 
-      assign lk_s7_new_row[w*EW+:EW] = is_init_set ? {EW{1'b0}} : insert[w] ? new_entry : upd;
-      assign lk_s7_we[w] = insert[w] | roll[w] | set_prof[w] | set_mark[w] | pin_off[w] | kill[w];
-      assign lk_s7_fresh[w] = insert[w] | roll[w];
+      assign lk_s7_new_row[w*LK_ENTRY_W+:LK_ENTRY_W] = lk_is_init_set_s7 ? {LK_ENTRY_W{1'b0}}
+          : lk_insert_s7[w] ? lk_new_entry_s7 : lk_updated_entry_s7;
+      assign lk_s7_we[w] = lk_insert_s7[w] | lk_roll_s7[w] | lk_set_prof_s7[w] | lk_set_mark_s7[w]
+          | lk_pin_off_s7[w] | lk_kill_s7[w];
+      assign lk_s7_fresh[w] = lk_insert_s7[w] | lk_roll_s7[w];
     end
   endgenerate
 
-  assign lk_s7_newkey = insert;
+  assign lk_s7_newkey = lk_insert_s7;
 
   // shared entry
-  wire restart = is_marker | is_init_shared;
-  wire [RW-1:0] zero_rate;
+  wire lk_restart_s7 = lk_is_marker_s7 | lk_is_init_shared_s7;
+  wire [LK_RATE_W-1:0] lk_zero_rate_s7;
 
-  assign zero_rate[AFD_R_EPOCH+:EPOCH_W] = lk_s7_epoch;
-  assign zero_rate[AFD_R_CT+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
-  assign zero_rate[AFD_R_CPREV+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
+  assign lk_zero_rate_s7[AFD_R_EPOCH+:EPOCH_W] = lk_s7_epoch;
+  assign lk_zero_rate_s7[AFD_R_CT+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
+  assign lk_zero_rate_s7[AFD_R_CPREV+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
 
-  assign lk_s7_sh_we = fallback | restart | is_scrub_shared;
-  assign lk_s7_sh_rate = restart ? zero_rate : rolled[NW*RW+:RW];
+  assign lk_s7_sh_we = lk_fallback_s7 | lk_restart_s7 | lk_is_scrub_shared_s7;
+  assign lk_s7_sh_rate = lk_restart_s7
+      ? lk_zero_rate_s7 : lk_rolled_s7[LK_NUM_WAYS*LK_RATE_W+:LK_RATE_W];
 
   // descriptor result
-  reg [AFD_PROF_W-1:0] hit_prof;
-  reg [CW-1:0] hit_count;
+  reg [AFD_PROF_W-1:0] lk_hit_prof_s7;
+  reg [LK_COUNT_W-1:0] lk_hit_count_s7;
   integer i;
 
   always @(*) begin
-    hit_prof  = {AFD_PROF_W{1'b0}};
-    hit_count = {CW{1'b0}};
-    for (i = 0; i < NW; i = i + 1) begin
-      hit_prof  = hit_prof | ({AFD_PROF_W{hit_first[i]}} & lk_s7_view[i*EW+AFD_E_PROF+:AFD_PROF_W]);
-      hit_count = hit_count | ({CW{hit_first[i]}} & rolled[i*RW+AFD_R_CT+:CW]);
+    lk_hit_prof_s7  = {AFD_PROF_W{1'b0}};
+    lk_hit_count_s7 = {LK_COUNT_W{1'b0}};
+    for (i = 0; i < LK_NUM_WAYS; i = i + 1) begin
+      lk_hit_prof_s7 = lk_hit_prof_s7
+          | ({AFD_PROF_W{lk_hit_first_s7[i]}} & lk_s7_view[i*LK_ENTRY_W+AFD_E_PROF+:AFD_PROF_W]);
+      lk_hit_count_s7 = lk_hit_count_s7
+          | ({LK_COUNT_W{lk_hit_first_s7[i]}} & lk_rolled_s7[i*LK_RATE_W+AFD_R_CT+:LK_COUNT_W]);
     end
   end
 
-  wire [ AFD_WAY_W-1:0] res_way = encode(hit_first | insert);
-  wire [AFD_FLOW_W-1:0] shared_flow = {{(AFD_FLOW_W - AFD_CLS_W) {1'b0}}, lk_s7_cls};
+  wire [ AFD_WAY_W-1:0] lk_result_way_s7 = lk_encode(lk_hit_first_s7 | lk_insert_s7);
+  wire [AFD_FLOW_W-1:0] lk_shared_flow_s7 = {{(AFD_FLOW_W - AFD_CLS_W) {1'b0}}, lk_s7_cls};
 
-  assign lk_s7_res_shared = fallback;
-  assign lk_s7_res_flow = fallback ? shared_flow : {res_way, lk_s7_set};
-  assign lk_s7_res_prof = any_hit ? hit_prof : (fallback ? lk_s7_sprof : lk_s7_dprof);
-  assign lk_s7_res_count = any_hit ? hit_count
-      : (fallback ? rolled[NW*RW+AFD_R_CT+:CW] : new_entry[AFD_E_CT+:CW]);
+  assign lk_s7_res_shared = lk_fallback_s7;
+  assign lk_s7_res_flow = lk_fallback_s7 ? lk_shared_flow_s7 : {lk_result_way_s7, lk_s7_set};
+  assign lk_s7_res_prof = lk_any_hit_s7 ? lk_hit_prof_s7
+      : (lk_fallback_s7 ? lk_s7_sprof : lk_s7_dprof);
+  assign lk_s7_res_count = lk_any_hit_s7 ? lk_hit_count_s7
+      : (lk_fallback_s7 ? lk_rolled_s7[LK_NUM_WAYS*LK_RATE_W+AFD_R_CT+:LK_COUNT_W]
+      : lk_new_entry_s7[AFD_E_CT+:LK_COUNT_W]);
 
   // command result
-  wire [NW-1:0] read_way = {{(NW - 1) {1'b0}}, 1'b1} << lk_s7_way;
-  wire [NW-1:0] target = is_read ? read_way : (hit_first | insert);
-  wire done = |target;
-  wire live_before = |(target & lk_s7_live);
-  wire live_after = done & (is_read ? live_before : ~is_delete);
-  wire [AFD_WAY_W-1:0] target_way = encode(target);
-  reg [AFD_E_EPOCH-1:0] target_flags;
-  reg [RW-1:0] target_stored;
-  reg [RW-1:0] target_view;
+  wire [LK_NUM_WAYS-1:0] lk_read_way_s7 = {{(LK_NUM_WAYS - 1) {1'b0}}, 1'b1} << lk_s7_way;
+  wire [LK_NUM_WAYS-1:0] lk_target_s7 = lk_is_read_s7
+      ? lk_read_way_s7 : (lk_hit_first_s7 | lk_insert_s7);
+  wire lk_done_s7 = |lk_target_s7;
+  wire lk_live_before_s7 = |(lk_target_s7 & lk_s7_live);
+  wire lk_live_after_s7 = lk_done_s7 & (lk_is_read_s7 ? lk_live_before_s7 : ~lk_is_delete_s7);
+  wire [AFD_WAY_W-1:0] lk_target_way_s7 = lk_encode(lk_target_s7);
+  reg [AFD_E_EPOCH-1:0] lk_target_flags_s7;
+  reg [LK_RATE_W-1:0] lk_target_stored_s7;
+  reg [LK_RATE_W-1:0] lk_target_view_s7;
+  integer way;
 
   // the reported record skips the update mux. A live entry shows its
   // rollover and any other entry its stored record, which no command changes.
   always @(*) begin
-    target_flags  = {AFD_E_EPOCH{1'b0}};
-    target_stored = {RW{1'b0}};
-    target_view   = {RW{1'b0}};
-    for (i = 0; i < NW; i = i + 1) begin
-      target_flags = target_flags | ({AFD_E_EPOCH{target[i]}} & lk_s7_new_row[i*EW+:AFD_E_EPOCH]);
-      target_stored = target_stored | ({RW{target[i]}} & lk_s7_view[i*EW+AFD_E_EPOCH+:RW]);
-      target_view = target_view
-          | ({RW{target[i] & ~insert[i]}} & rolled[i*RW+:RW])
-          | ({RW{insert[i]}} & new_entry[AFD_E_EPOCH+:RW]);
+    lk_target_flags_s7  = {AFD_E_EPOCH{1'b0}};
+    lk_target_stored_s7 = {LK_RATE_W{1'b0}};
+    lk_target_view_s7   = {LK_RATE_W{1'b0}};
+    for (way = 0; way < LK_NUM_WAYS; way = way + 1) begin
+      lk_target_flags_s7 = lk_target_flags_s7
+          | ({AFD_E_EPOCH{lk_target_s7[way]}} & lk_s7_new_row[way*LK_ENTRY_W+:AFD_E_EPOCH]);
+      lk_target_stored_s7 = lk_target_stored_s7
+          | ({LK_RATE_W{lk_target_s7[way]}} & lk_s7_view[way*LK_ENTRY_W+AFD_E_EPOCH+:LK_RATE_W]);
+      lk_target_view_s7 = lk_target_view_s7
+          | ({LK_RATE_W{lk_target_s7[way] & ~lk_insert_s7[way]}} & lk_rolled_s7[way*LK_RATE_W+:LK_RATE_W])
+          | ({LK_RATE_W{lk_insert_s7[way]}} & lk_new_entry_s7[AFD_E_EPOCH+:LK_RATE_W]);
     end
   end
 
-  assign lk_s7_cres_valid = is_cmd;
-  assign lk_s7_cres_fail  = ~done;
-  assign lk_s7_cres_hit   = is_read ? live_before : any_hit;
-  assign lk_s7_cres_live  = live_after;
-  assign lk_s7_cres_flow  = done ? {target_way, lk_s7_set} : {AFD_FLOW_W{1'b0}};
-  assign lk_s7_cres_entry = {live_after ? target_view : target_stored, target_flags};
+  assign lk_s7_cres_valid = lk_is_command_s7;
+  assign lk_s7_cres_fail = ~lk_done_s7;
+  assign lk_s7_cres_hit = lk_is_read_s7 ? lk_live_before_s7 : lk_any_hit_s7;
+  assign lk_s7_cres_live = lk_live_after_s7;
+  assign lk_s7_cres_flow = lk_done_s7 ? {lk_target_way_s7, lk_s7_set} : {AFD_FLOW_W{1'b0}};
+  assign lk_s7_cres_entry = {
+    lk_live_after_s7 ? lk_target_view_s7 : lk_target_stored_s7, lk_target_flags_s7
+  };
 
 endmodule

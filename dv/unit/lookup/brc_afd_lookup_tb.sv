@@ -301,11 +301,11 @@ module brc_afd_lookup_tb;
   task automatic check_shared(exp_t x);
     if (!x.used) return;
     for (int c = 0; c < 8; c++) begin
-      if (dut.shared_s7[c*RW+:RW] !== x.sh_all[c])
+      if (dut.lk_shared_s7[c*RW+:RW] !== x.sh_all[c])
         report($sformatf(
                "shared record %0d is %h after op kind %0d, expected %h",
                c,
-               dut.shared_s7[c*RW+:RW],
+               dut.lk_shared_s7[c*RW+:RW],
                x.op.kind,
                x.sh_all[c]
                ));
@@ -640,7 +640,7 @@ module brc_afd_lookup_tb;
       end
     end
     for (int c = 0; c < 8; c++)
-    if (dut.shared_s7[c*RW+:RW] !== pack_rec(ref_sh[c]))
+    if (dut.lk_shared_s7[c*RW+:RW] !== pack_rec(ref_sh[c]))
       report($sformatf("shared record %0d differs from the model", c));
   endfunction
 
