@@ -56,7 +56,8 @@ module brc_afd_top #(
   wire [ AFD_NUM_CLS*AFD_PROF_W-1:0] cfg_sprof;
   wire [           AFD_WEIGHT_W-1:0] cfg_s9_weight;
   wire [            AFD_FLOOR_W-1:0] cfg_s9_floor;
-  wire [             AFD_LFSR_W-1:0] cfg_seed;
+  wire [            AFD_ALLOW_W-1:0] cfg_s9_allow;
+  wire [             AFD_SEED_W-1:0] cfg_seed;
   wire                               cfg_seed_load;
   wire                               cfg_init_req;
   wire [              AFD_SIG_W-1:0] cfg_hash_key;
@@ -87,6 +88,7 @@ module brc_afd_top #(
   wire [              AFD_KSH_W-1:0] mtr_kp;
   wire                               mtr_boundary;
   wire                               mtr_boundary_next;
+  wire [             AFD_FRAC_W-1:0] mtr_frac;
 
   // fair share
   wire [   AFD_NUM_CLS*AFD_AR_W-1:0] fs_ar;
@@ -117,6 +119,7 @@ module brc_afd_top #(
   wire                               dec_cnt_admit;
   wire [              AFD_CLS_W-1:0] dec_cnt_cls;
   wire [              AFD_LEN_W-1:0] dec_cnt_len;
+  wire [            AFD_NUM_CLS-1:0] dec_held;
 
   // counters
   wire [          AFD_PKT_CNT_W-1:0] cnt_snap_adm_pkt;
@@ -166,6 +169,7 @@ module brc_afd_top #(
       .lk_s8_prof       (lk_s8_prof),
       .cfg_s9_weight    (cfg_s9_weight),
       .cfg_s9_floor     (cfg_s9_floor),
+      .cfg_s9_allow     (cfg_s9_allow),
       .cfg_bank         (cfg_bank),
       .cfg_gen          (cfg_gen),
       .cfg_commit       (cfg_commit),
@@ -250,7 +254,8 @@ module brc_afd_top #(
       .mtr_kc           (mtr_kc),
       .mtr_kp           (mtr_kp),
       .mtr_boundary     (mtr_boundary),
-      .mtr_boundary_next(mtr_boundary_next)
+      .mtr_boundary_next(mtr_boundary_next),
+      .mtr_frac         (mtr_frac)
   );
 
   brc_afd_fairshare #(
@@ -268,6 +273,10 @@ module brc_afd_top #(
       .cfg_inc_sh    (cfg_inc_sh),
       .cfg_dec_sh    (cfg_dec_sh),
       .cfg_avg_sh    (cfg_avg_sh),
+      .mtr_boundary  (mtr_boundary),
+      .dec_cnt_valid (dec_cnt_valid),
+      .dec_cnt_cls   (dec_cnt_cls),
+      .dec_held      (dec_held),
       .fs_ar         (fs_ar)
   );
 
@@ -319,6 +328,8 @@ module brc_afd_top #(
       .lk_res_s8    (lk_res_s8),
       .cfg_s9_weight(cfg_s9_weight),
       .cfg_s9_floor (cfg_s9_floor),
+      .cfg_s9_allow (cfg_s9_allow),
+      .mtr_frac     (mtr_frac),
       .vrd_valid    (vrd_valid),
       .vrd_ready    (vrd_ready),
       .vrd_admit    (vrd_admit),
@@ -330,7 +341,8 @@ module brc_afd_top #(
       .dec_cnt_valid(dec_cnt_valid),
       .dec_cnt_admit(dec_cnt_admit),
       .dec_cnt_cls  (dec_cnt_cls),
-      .dec_cnt_len  (dec_cnt_len)
+      .dec_cnt_len  (dec_cnt_len),
+      .dec_held     (dec_held)
   );
 
   brc_afd_counters #(
