@@ -226,3 +226,53 @@ the requirements. Each case below was taken into the plan.
        decision uses it in S9, where it used to register it itself, so the
        latency stays 13 cycles with 32 credits and a 32-entry FIFO.
      - latency check of every top-level test in ``make test``
+
+Review of the drop sampling and controller change
+-------------------------------------------------
+
+After the second round of results the weighted target was missed with halving
+sources and with line-rate sources on some seeds, and the period of the 16-bit
+LFSR was found to have small factors. The plan was changed to a prime-period
+LFSR and to a drop rule and fair-share controller made for responsive
+sources. The first case below was found by working the specification's LFSR
+step, and one reviewer who had no part in the change read it with the
+requirements. Each case was taken into the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The 16-bit LFSR has period 65,535 = 3 x 5 x 17 x 257. Fifteen equal
+       flows at line rate in a fixed rotation each sample one coset of 4,369
+       states, so the admitted fraction of a flow settles at 0.906 to 1.068
+       of its allotment by its position, however long the run, and at 0.860
+       to 1.138 for seventeen flows.
+     - high
+     - A 31-bit LFSR of prime period 2^31 - 1 leaps 16 steps per accepted
+       descriptor and u is the 16 new bits, so a flow in any fixed rotation
+       samples every state. ``LFSR_SEED`` is 31 bits wide and refuses zero.
+     - ``lfsr_rotation`` (rotations of 5, 15 and 17), ``scripts/lfsr_check.py``
+       in ``make test``
+   * - u can be zero. Sixteen zero bits in a row occur 2^15 - 1 times in a
+       period of 2^31 - 1, about once in 65,538 samples. With a 16-bit factor
+       2^16 - u the product is zero, and a descriptor above its allotment is
+       admitted where the rule drops it.
+     - medium
+     - The factor 2^16 - u is 17 bits wide, and the specification gives each
+       comparison once, in the form the RTL uses.
+     - ``lfsr_zero_sample``, drop-rule cases of the model self-test
+   * - Disjoint samples are not independent. With the trinomial step
+       s[30] ^ s[27] (taps x^31 + x^28 + 1) and u the 16 bits after the leap,
+       u(k+2)[15:4] = u(k)[14:3] ^ u(k)[11:0]. One flow in every cycle at a
+       drop probability of 1/256 then sees a second drop two descriptors after
+       a drop with probability 1/16, and a halving source takes the pair for
+       one loss.
+     - low
+     - The polynomial, tap order and sample bits make u[15:8] of one sample
+       and of the j-th sample after it, for j = 1 to 4, sixteen linearly
+       independent functions of the state, which a committed script checks.
+     - ``scripts/lfsr_check.py`` in ``make test``, ``lfsr_drop_pairs``

@@ -26,6 +26,9 @@ module brc_afd_cover #(
     cfg_armin_next,
     cfg_armax_next,
     fs_ar,
+    fs_step,
+    fs_avg_low,
+    fs_held_visited,
     sch_op_s1,
     sch_init_busy,
     sch_scrub_active,
@@ -74,6 +77,9 @@ module brc_afd_cover #(
   input logic [AFD_NUM_CLS*AFD_AR_W-1:0] cfg_armin_next;
   input logic [AFD_NUM_CLS*AFD_AR_W-1:0] cfg_armax_next;
   input logic [AFD_NUM_CLS*AFD_AR_W-1:0] fs_ar;
+  input logic fs_step;
+  input logic fs_avg_low;
+  input logic fs_held_visited;
   input logic [AFD_OP_W-1:0] sch_op_s1;
   input logic sch_init_busy;
   input logic sch_scrub_active;
@@ -259,6 +265,13 @@ module brc_afd_cover #(
     c_q_depth_saturated :
     cover property (@(posedge clk) disable iff (!core_rst_n) &q_depth[c*AFD_QD_W+:AFD_QD_W]);
   end
+
+  // steps below QMIN
+  c_low_step_not_held :
+  cover property (@(posedge clk) disable iff (!core_rst_n) fs_step && fs_avg_low && !fs_held_visited);
+
+  c_low_step_held :
+  cover property (@(posedge clk) disable iff (!core_rst_n) fs_step && fs_avg_low && fs_held_visited);
 
   // registers meeting traffic
   c_seed_write_at_accept :

@@ -26,15 +26,18 @@ bind brc_afd_top brc_afd_cover #(
     .cfg_armin_next  (cfg_armin_next),
     .cfg_armax_next  (cfg_armax_next),
     .fs_ar           (fs_ar),
+    .fs_step         (u_fairshare.fs_step),
+    .fs_avg_low      (u_fairshare.fs_avg_low),
+    .fs_held_visited (u_fairshare.fs_held_visited),
     .sch_op_s1       (sch_op_s1),
     .sch_init_busy   (sch_init_busy),
     .sch_scrub_active(sch_scrub_active),
     .take_s0         ({
-      u_sched.take_mark_s0,
-      u_sched.take_cmd_s0,
-      u_sched.take_init_s0,
-      u_sched.take_flush_s0,
-      u_sched.take_scrub_s0
+      u_sched.sch_take_mark_s0,
+      u_sched.sch_take_cmd_s0,
+      u_sched.sch_take_init_s0,
+      u_sched.sch_take_flush_s0,
+      u_sched.sch_take_scrub_s0
     }),
     .lk_s7_kind      (u_lookup.u_update.lk_s7_kind),
     .lk_s7_cls       (u_lookup.u_update.lk_s7_cls),
@@ -42,7 +45,7 @@ bind brc_afd_top brc_afd_cover #(
     .lk_s7_tag       (u_lookup.u_update.lk_s7_tag),
     .lk_s7_view      (u_lookup.u_update.lk_s7_view),
     .lk_s7_live      (u_lookup.u_update.lk_s7_live),
-    .lk_s7_hit       (u_lookup.u_update.hit_first),
+    .lk_s7_hit       (u_lookup.u_update.lk_hit_first_s7),
     .lk_s7_we        (u_lookup.u_update.lk_s7_we),
     .lk_s7_newkey    (u_lookup.u_update.lk_s7_newkey),
     .lk_res_s8       (lk_res_s8)

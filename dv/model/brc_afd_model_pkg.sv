@@ -15,6 +15,11 @@ package brc_afd_model_pkg;
     bit [13:0] len;
     bit [27:0] r, c;
     bit [27:0] aprev, acur;
+    bit [28:0] ael;
+    bit over;
+    bit hold;
+    bit [15:0] u;
+    bit [7:0] frac;
   } brc_afd_verdict_t;
 
   localparam int unsigned AFD_M_SETS = 4096;
@@ -63,11 +68,11 @@ package brc_afd_model_pkg;
 
   // lfsr
 
-  function automatic bit [15:0] afd_lfsr_step1(bit [15:0] s);
-    return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};
+  function automatic bit [30:0] afd_lfsr_step1(bit [30:0] s);
+    return {s[29:0], s[30] ^ s[27] ^ s[25] ^ s[23] ^ s[15] ^ s[9] ^ s[8] ^ s[4]};
   endfunction
 
-  function automatic bit [15:0] afd_lfsr_step16(bit [15:0] s);
+  function automatic bit [30:0] afd_lfsr_step16(bit [30:0] s);
     for (int i = 0; i < 16; i++) s = afd_lfsr_step1(s);
     return s;
   endfunction
@@ -94,30 +99,55 @@ package brc_afd_model_pkg;
 
   // drop rule, returns admit
   function automatic bit afd_drop_rule(bit [15:0] weight, bit [20:0] floor, bit [23:0] ar,
-                                       int unsigned kc, int unsigned kp, bit [15:0] u,
-                                       bit [27:0] r, bit [27:0] c, output bit [27:0] aprev,
-                                       output bit [27:0] acur);
+                                       int unsigned kc, int unsigned kp, bit [7:0] frac,
+                                       bit [13:0] allow, bit [15:0] u, bit [27:0] r,
+                                       bit [27:0] c, output bit [27:0] aprev,
+                                       output bit [27:0] acur, output bit [28:0] ael,
+                                       output bit over, output bit hold);
     longint unsigned a14;
     longint unsigned ap;
     longint unsigned ac;
-    bit drop_r;
-    bit drop_c;
+    longint unsigned ar_el;
+    longint unsigned floor_el;
+    longint unsigned ae;
+    longint unsigned bound;
     longint unsigned rr;
     longint unsigned cc;
-    longint unsigned uu;
-    rr  = {36'd0, r};
-    cc  = {36'd0, c};
-    uu  = {48'd0, u};
+    longint unsigned factor;
+    bit gate;
+    bit drop_r;
+    bit drop_c;
+    rr = {36'd0, r};
+    cc = {36'd0, c};
+
+    // 2^16 - u takes 17 bits, because u can be zero
+    factor = 64'd65536 - {48'd0, u};
+
     a14 = ({48'd0, weight} * {40'd0, ar}) >> 11;
     if (a14 < {43'd0, floor}) a14 = {43'd0, floor};
     ap = a14 << kp;
     ac = a14 << kc;
     if (ap > AFD_M_CNT_MAX) ap = AFD_M_CNT_MAX;
     if (ac > AFD_M_CNT_MAX) ac = AFD_M_CNT_MAX;
+
+    // allotment of the elapsed part of the window, with the allowance capped at Acur / 8
+    ar_el    = ({40'd0, ar} * ({56'd0, frac} + 1)) >> 8;
+    floor_el = ({43'd0, floor} * ({56'd0, frac} + 1)) >> 8;
+    ae = ({48'd0, weight} * ar_el) >> 11;
+    if (ae < floor_el) ae = floor_el;
+    ae = ae << kc;
+    if (ae > AFD_M_CNT_MAX) ae = AFD_M_CNT_MAX;
+    ae = ae + (({50'd0, allow} < (ac >> 3)) ? {50'd0, allow} : (ac >> 3));
+
+    bound  = (ae < ac) ? ae : ac;
+    over   = cc > bound;
+    gate   = over || (rr > 2 * ap);
+    drop_r = gate && ((ap << 16) < rr * factor);
+    drop_c = (ac << 16) < cc * factor;
+    hold   = over && (weight != 0);
     aprev  = ap[27:0];
     acur   = ac[27:0];
-    drop_r = (rr > ap) && (uu * rr < ((rr - ap) << 16));
-    drop_c = (cc > ac) && (uu * cc < ((cc - ac) << 16));
+    ael    = ae[28:0];
     return !(drop_r || drop_c);
   endfunction
 
@@ -146,6 +176,7 @@ package brc_afd_model_pkg;
     // configuration banks
     bit [4:0] bk_k[2];
     bit [23:0] bk_tupd[2];
+    bit [13:0] bk_allow[2];
     bit [23:0] bk_qmin[2][8];
     bit [23:0] bk_qmax[2][8];
     bit [23:0] bk_armin[2][8];
@@ -162,7 +193,7 @@ package brc_afd_model_pkg;
     longint unsigned commit_b;
 
     // static registers
-    bit [15:0] seed_reg;
+    bit [30:0] seed_reg;
     bit [7:0] age_reg;
     bit [3:0] scrub_reg;
     bit [63:0] key_reg;
@@ -170,7 +201,7 @@ package brc_afd_model_pkg;
     int unsigned age_work;
     bit seed_load;
 
-    bit [15:0] lfsr;
+    bit [30:0] lfsr;
 
     // window
     int unsigned win_cnt;
@@ -183,6 +214,9 @@ package brc_afd_model_pkg;
     bit [191:0] fs_depth;
     bit [23:0] fs_ar[8];
     bit fs_step[8];
+    bit fs_held[8];
+    bit fs_cur[8];
+    bit fs_prev[8];
     int unsigned fs_ucnt;
 
     // flow table, epochs modulo 2^EPOCH_W as stored
@@ -269,6 +303,7 @@ package brc_afd_model_pkg;
     bit ring_valid[16];
     bit [2:0] ring_cls[16];
     bit ring_admit[16];
+    bit ring_hold[16];
     bit [13:0] ring_len[16];
     bit [39:0] cnt_adm_pkt[8];
     bit [47:0] cnt_adm_byte[8];
@@ -302,6 +337,7 @@ package brc_afd_model_pkg;
     local function void bank_defaults(int unsigned b);
       bk_k[b]    = 5'd16;
       bk_tupd[b] = 24'd1024;
+      bk_allow[b] = 14'd3000;
       for (int c = 0; c < 8; c++) begin
         bk_qmin[b][c]  = 24'h00_4000;
         bk_qmax[b][c]  = 24'h01_0000;
@@ -330,7 +366,7 @@ package brc_afd_model_pkg;
       commit_drain = 0;
       commit_b     = 0;
 
-      seed_reg  = 16'hace1;
+      seed_reg  = 31'h0000_ace1;
       age_reg   = age_reset;
       scrub_reg = scrub_max[3:0];
       key_reg   = 64'h7f4a_7c15_9e37_79b9;
@@ -348,6 +384,9 @@ package brc_afd_model_pkg;
         fs_avg[c]   = 0;
         fs_ar[c]    = 24'h82_3555;
         fs_step[c]  = 0;
+        fs_held[c]  = 0;
+        fs_cur[c]   = 0;
+        fs_prev[c]  = 0;
         marks[c]    = 0;
         sh_epoch[c] = 0;
         sh_ct[c]    = 0;
@@ -521,8 +560,11 @@ package brc_afd_model_pkg;
         v.c      = sh_ct[cls];
       end
 
-      v.admit = afd_drop_rule(bk_weight[act][prof], bk_floor[act][prof], fs_ar[cls], kc, kp, lfsr,
-                              v.r, v.c, v.aprev, v.acur);
+      v.u     = lfsr[15:0];
+      v.frac  = 8'(win_cnt >> (kc + 6));
+      v.admit = afd_drop_rule(bk_weight[act][prof], bk_floor[act][prof], fs_ar[cls], kc, kp,
+                              v.frac, bk_allow[act], v.u, v.r, v.c, v.aprev, v.acur, v.ael,
+                              v.over, v.hold);
       v.cls = cls;
       v.gen = gen;
       v.accept_cycle = cyc;
@@ -533,6 +575,7 @@ package brc_afd_model_pkg;
       ring_valid[cyc[3:0]] = 1;
       ring_cls[cyc[3:0]]   = cls;
       ring_admit[cyc[3:0]] = v.admit;
+      ring_hold[cyc[3:0]]  = v.hold;
       ring_len[cyc[3:0]]   = len;
     endfunction
 
@@ -889,6 +932,8 @@ package brc_afd_model_pkg;
         if (cyc >= 12 && ring_valid[slot]) begin
           bit [2:0] c;
           c = ring_cls[slot];
+          fs_cur[c] = 1;
+          if (ring_hold[slot]) fs_held[c] = 1;
           if (ring_admit[slot]) begin
             cnt_adm_pkt[c]++;
             cnt_adm_byte[c] += {34'd0, ring_len[slot]};
@@ -897,6 +942,14 @@ package brc_afd_model_pkg;
             cnt_drp_byte[c] += {34'd0, ring_len[slot]};
           end
           ring_valid[slot] = 0;
+        end
+      end
+
+      // seen flags move on at the end of a boundary cycle, after this cycle's set
+      if (boundary) begin
+        for (int c = 0; c < 8; c++) begin
+          fs_prev[c] = fs_cur[c];
+          fs_cur[c]  = 0;
         end
       end
 
@@ -936,12 +989,14 @@ package brc_afd_model_pkg;
         a = fs_avg[visit] >> 16;
         if (a >= {40'd0, bk_qmax[act][visit]}) begin
           ar[visit] = ar[visit] - (ar[visit] >> bk_ctrl[act][visit][7:4]);
-        end else if (a < {40'd0, bk_qmin[act][visit]}) begin
+        end else if (a < {40'd0, bk_qmin[act][visit]} &&
+                     (fs_held[visit] || !(fs_cur[visit] || fs_prev[visit]))) begin
           inc = ar[visit] >> bk_ctrl[act][visit][3:0];
           if (inc == 0) inc = 1;
           ar[visit] = ar[visit] + inc;
         end
         fs_step[visit] = 0;
+        fs_held[visit] = 0;
       end
       if (update) for (int c = 0; c < 8; c++) fs_step[c] = 1;
 
@@ -960,6 +1015,7 @@ package brc_afd_model_pkg;
     local function void copy_bank(int unsigned from, int unsigned to);
       bk_k[to]    = bk_k[from];
       bk_tupd[to] = bk_tupd[from];
+      bk_allow[to] = bk_allow[from];
       for (int c = 0; c < 8; c++) begin
         bk_qmin[to][c]  = bk_qmin[from][c];
         bk_qmax[to][c]  = bk_qmax[from][c];
@@ -1082,11 +1138,11 @@ package brc_afd_model_pkg;
             end
           end
           12'h010: begin
-            rd = {16'd0, seed_reg};
+            rd = {1'b0, seed_reg};
             if (write && !err) begin
-              if (wdata[15:0] == 0) err = 1;
+              if (wdata[30:0] == 0) err = 1;
               else begin
-                seed_reg  = wdata[15:0];
+                seed_reg  = wdata[30:0];
                 seed_load = 1;
               end
             end
@@ -1191,6 +1247,11 @@ package brc_afd_model_pkg;
               else bk_tupd[sb] = wdata[23:0];
             end
           end
+          12'h108: begin
+            shadow = 1;
+            rd = {18'd0, bk_allow[sb]};
+            if (write && !err && !commit_pending_now()) bk_allow[sb] = wdata[13:0];
+          end
           default: mapped = 0;
         endcase
 
@@ -1232,8 +1293,16 @@ package brc_afd_model_pkg;
       return fs_ar[c];
     endfunction
 
-    function bit [15:0] lfsr_state();
+    function bit [30:0] lfsr_state();
       return lfsr;
+    endfunction
+
+    function bit held_flag(int unsigned c);
+      return fs_held[c];
+    endfunction
+
+    function bit seen_flag(int unsigned c);
+      return fs_cur[c] || fs_prev[c];
     endfunction
 
     function bit [63:0] working_key();

@@ -44,6 +44,7 @@ package brc_afd_tb_pkg;
   localparam bit [11:0] TB_AR_STATUS = 12'h0c0;
   localparam bit [11:0] TB_WIN_CFG = 12'h100;
   localparam bit [11:0] TB_TUPD_CFG = 12'h104;
+  localparam bit [11:0] TB_WIN_ALLOW = 12'h108;
   localparam bit [11:0] TB_CLS_BASE = 12'h200;
   localparam bit [11:0] TB_CLS_QMIN = 12'h000;
   localparam bit [11:0] TB_CLS_QMAX = 12'h004;
@@ -67,6 +68,7 @@ package brc_afd_tb_pkg;
   localparam int unsigned TB_AGE_RESET = (TB_AGE_MAX < 16) ? TB_AGE_MAX : 16;
   localparam bit [23:0] TB_ARMAX_RESET = 24'h82_3555;
   localparam bit [23:0] TB_ARMIN_RESET = 24'h00_0040;
+  localparam bit [13:0] TB_WIN_ALLOW_RESET = 14'd3000;
 
   function automatic bit [11:0] cls_reg(int c, bit [11:0] offset);
     return TB_CLS_BASE + 12'(32 * c) + offset;
@@ -455,12 +457,25 @@ package brc_afd_tb_pkg;
     APB_ACCESS
   } apb_state_e;
 
+  // per-cycle and per-verdict hook for traces; it must not change the stimulus
+  virtual class brc_afd_observer;
+    virtual function void on_cycle(longint unsigned cycle);
+    endfunction
+
+    virtual function void on_verdict(afd_acc_t d, brc_afd_verdict_t v, bit admit);
+    endfunction
+
+    virtual function void finish();
+    endfunction
+  endclass
+
   class brc_afd_env;
     brc_afd_model                model;
     brc_afd_stim                 stim;
     brc_afd_queue                queue;
     brc_afd_ready_pattern        sink;
     brc_afd_rng                  rng;
+    brc_afd_observer             observer;
     event                        tick_ev;
     string                       test_name             = "none";
 
@@ -765,7 +780,7 @@ package brc_afd_tb_pkg;
                     p.vrd_gen
                 ),
                 $sformatf(
-                    ", model admit %0b shared %0b flow %0h class %0d gen %0d (r %0d aprev %0d c %0d acur %0d)",
+                    ", model admit %0b shared %0b flow %0h class %0d gen %0d (r %0d aprev %0d c %0d acur %0d ael %0d u %0d)",
                     v.admit,
                     v.shared,
                     v.flow,
@@ -774,7 +789,9 @@ package brc_afd_tb_pkg;
                     v.r,
                     v.aprev,
                     v.c,
-                    v.acur
+                    v.acur,
+                    v.ael,
+                    v.u
                 )
                 });
         if (!p.vrd_admit && !(v.r > v.aprev || v.c > v.acur))
@@ -788,6 +805,7 @@ package brc_afd_tb_pkg;
                 ));
         if (v.shared && v.flow != 14'(v.cls))
           error("model shared verdict with a flow other than its class");
+        if (observer != null) observer.on_verdict(d, v, p.vrd_admit);
       end
 
       stim.on_verdict(tcycle, d.sig, d.cls, d.len, p.vrd_admit, p.vrd_shared, p.vrd_flow);
@@ -884,6 +902,7 @@ package brc_afd_tb_pkg;
         if (credits_prev > TB_CREDITS) error("more than 32 credits in use");
 
         advance_window();
+        if (observer != null) observer.on_cycle(tcycle);
       end
 
       queue.drain();
@@ -980,6 +999,7 @@ package brc_afd_tb_pkg;
     endfunction
 
     function void report_and_finish();
+      if (observer != null) observer.finish();
       if (model.rule_errors != 0)
         error($sformatf("%0d descriptors or flush writes broke the slot rules", model.rule_errors));
       summary();

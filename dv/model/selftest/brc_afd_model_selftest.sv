@@ -107,19 +107,23 @@ module brc_afd_model_selftest;
 
   function automatic void verdict(bit admit, bit shared, bit [13:0] flow, bit [2:0] cls,
                                   bit [7:0] gen, bit [27:0] r, bit [27:0] c, bit [27:0] aprev,
-                                  bit [27:0] acur);
+                                  bit [27:0] acur, bit [28:0] ael);
     brc_afd_verdict_t v;
+    bit [28:0] bound;
     if (m.verdict_q.size() == 0) begin
       check(0, "verdict expected, queue empty");
       return;
     end
     v = m.verdict_q.pop_front();
+    bound = (ael < {1'b0, acur}) ? ael : {1'b0, acur};
     check(v.admit == admit && v.shared == shared && v.flow == flow && v.cls == cls &&
-          v.gen == gen && v.r == r && v.c == c && v.aprev == aprev && v.acur == acur,
+          v.gen == gen && v.r == r && v.c == c && v.aprev == aprev && v.acur == acur &&
+          v.ael == ael && v.over == ({1'b0, c} > bound),
           $sformatf({"verdict of cycle %0d: admit %0d shared %0d flow 0x%04h class %0d gen %0d",
-                     " r %0d c %0d aprev %0d acur %0d; expected %0d %0d 0x%04h %0d %0d %0d %0d",
-                     " %0d %0d"}, v.accept_cycle, v.admit, v.shared, v.flow, v.cls, v.gen, v.r,
-                    v.c, v.aprev, v.acur, admit, shared, flow, cls, gen, r, c, aprev, acur));
+                     " r %0d c %0d aprev %0d acur %0d ael %0d over %0d; expected %0d %0d 0x%04h",
+                     " %0d %0d %0d %0d %0d %0d %0d"}, v.accept_cycle, v.admit, v.shared, v.flow,
+                    v.cls, v.gen, v.r, v.c, v.aprev, v.acur, v.ael, v.over, admit, shared, flow,
+                    cls, gen, r, c, aprev, acur, ael));
   endfunction
 
   function automatic bit [63:0] sig_at(bit [11:0] set, bit [51:0] tag);
@@ -187,31 +191,24 @@ module brc_afd_model_selftest;
   // lfsr
 
   task automatic test_lfsr();
-    bit [15:0] s;
-    int unsigned period;
+    bit [30:0] s;
 
-    check(afd_lfsr_step1(16'hace1) == 16'h59c3, "one step from 0xace1");
-    check(afd_lfsr_step16(16'h0001) == 16'h002d, "sixteen steps from 1");
-    s = 16'h1234;
+    check(afd_lfsr_step1(31'h0000_ace1) == 31'h0001_59c3, "one step from 0xace1");
+    check(afd_lfsr_step1(31'h7fff_ffff) == 31'h7fff_fffe, "one step from all ones");
+    check(afd_lfsr_step16(31'h0000_0001) == 31'h0001_0883, "sixteen steps from 1");
+    check(afd_lfsr_step16(31'h0001_0000) == 31'h0000_0158, "sixteen steps from a zero sample");
+    s = 31'h0000_1234;
     for (int i = 0; i < 16; i++) s = afd_lfsr_step1(s);
-    check(afd_lfsr_step16(16'h1234) == s, "sixteen steps equal sixteen single steps");
+    check(afd_lfsr_step16(31'h0000_1234) == s && s == 31'h1234_2418,
+          "sixteen steps equal sixteen single steps");
 
-    s = 16'hace1;
-    period = 0;
-    do begin
-      s = afd_lfsr_step1(s);
-      period++;
-      if (s == 0) break;
-    end while (s != 16'hace1 && period < 70000);
-    check(period == 65535, $sformatf("single-step period %0d", period));
-
-    s = 16'hace1;
-    period = 0;
-    do begin
+    // the period itself is checked by scripts/lfsr_check.py
+    s = 31'h0000_ace1;
+    for (int i = 0; i < 100000; i++) begin
       s = afd_lfsr_step16(s);
-      period++;
-    end while (s != 16'hace1 && period < 70000);
-    check(period == 65535, $sformatf("sixteen-step period %0d", period));
+      if (s == 0 || s == 31'h0000_ace1) break;
+    end
+    check(s == 31'h622e_854e, $sformatf("state 0x%08h after 100,000 leaps from 0xace1", s));
   endtask
 
   // rollover
@@ -265,50 +262,76 @@ module brc_afd_model_selftest;
   // drop rule
 
   task automatic drop_case(bit [15:0] weight, bit [20:0] floor, bit [23:0] ar, int unsigned kc,
-                           int unsigned kp, bit [15:0] u, bit [27:0] r, bit [27:0] c,
-                           bit exp_admit, bit [27:0] exp_aprev, bit [27:0] exp_acur,
+                           int unsigned kp, bit [7:0] frac, bit [13:0] allow, bit [15:0] u,
+                           bit [27:0] r, bit [27:0] c, bit exp_admit, bit [27:0] exp_aprev,
+                           bit [27:0] exp_acur, bit [28:0] exp_ael, bit exp_over, bit exp_hold,
                            string what);
     bit admit;
     bit [27:0] aprev;
     bit [27:0] acur;
-    admit = afd_drop_rule(weight, floor, ar, kc, kp, u, r, c, aprev, acur);
-    check(admit == exp_admit && aprev == exp_aprev && acur == exp_acur,
-          $sformatf("drop rule %s: admit %0d aprev %0d acur %0d", what, admit, aprev, acur));
+    bit [28:0] ael;
+    bit over;
+    bit hold;
+    admit = afd_drop_rule(weight, floor, ar, kc, kp, frac, allow, u, r, c, aprev, acur, ael, over,
+                          hold);
+    check(admit == exp_admit && aprev == exp_aprev && acur == exp_acur && ael == exp_ael &&
+          over == exp_over && hold == exp_hold,
+          $sformatf("drop rule %s: admit %0d aprev %0d acur %0d ael %0d over %0d hold %0d", what,
+                    admit, aprev, acur, ael, over, hold));
   endtask
 
   task automatic test_drop_rule();
-    // weight 1.0 at the reset AR: (256 * 8533333) >> 11 = 1066666
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 1, A_DEFAULT, A_DEFAULT, 1, A_DEFAULT, A_DEFAULT,
-              "at the allotment");
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 1, A_DEFAULT + 28'd1, 0, 1, A_DEFAULT, A_DEFAULT,
-              "one byte over, no sample small enough");
-    // R = 2 A drops exactly for u < 32768
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 32767, 28'd2 * A_DEFAULT, 0, 0, A_DEFAULT, A_DEFAULT,
-              "twice the allotment, u 32767");
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 32768, 28'd2 * A_DEFAULT, 0, 1, A_DEFAULT, A_DEFAULT,
-              "twice the allotment, u 32768");
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 32767, 0, 28'd2 * A_DEFAULT, 0, A_DEFAULT, A_DEFAULT,
-              "current window twice the allotment");
+    // weight 1.0 at the reset AR over the whole window: (256 * 8533333) >> 11 = 1066666, << 2,
+    // and Ael adds the ALLOW of 3000, below Acur / 8
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 255, 3000, 0, A_DEFAULT, A_DEFAULT, 1, A_DEFAULT,
+              A_DEFAULT, 4269664, 0, 0, "at Acur and Aprev, u 0");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 255, 3000, 0, 0, A_DEFAULT + 28'd1, 0, A_DEFAULT,
+              A_DEFAULT, 4269664, 1, 1, "one byte over Acur, u 0");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 255, 3000, 1, 0, A_DEFAULT + 28'd1, 1, A_DEFAULT,
+              A_DEFAULT, 4269664, 1, 1, "one byte over Acur, u 1");
+    // half window at kc 0: (8533333 * 128) >> 8 = 4266666, >> 3 = 533333, + 3000
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 0, 2133332, 1000, 1, 1066666, 1066666,
+              536333, 0, 0, "R at twice Aprev within Ael, u 0");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 0, 2133333, 1000, 0, 1066666, 1066666,
+              536333, 0, 0, "R above twice Aprev within Ael, u 0");
+    // R = 1.5 Aprev drops for u < 21845.3 once C passes Ael
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 21845, 1599999, 536334, 0, 1066666, 1066666,
+              536333, 1, 1, "over Ael, R 1.5 Aprev, u 21845");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 21846, 1599999, 536334, 1, 1066666, 1066666,
+              536333, 1, 1, "over Ael, R 1.5 Aprev, u 21846");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 0, 1599999, 536333, 1, 1066666, 1066666,
+              536333, 0, 0, "at Ael, R 1.5 Aprev, u 0");
+    // Ael past Acur at the end of the window: over compares with Acur
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 255, 3000, 0, 0, 1066666, 1, 1066666, 1066666, 1069666,
+              0, 0, "Ael above Acur, C at Acur");
+    // floor of 1000 against (256 * 8) >> 11 = 1: the allowance is capped at 1000 >> 3 = 125, and
+    // the elapsed floor of the first 1/256 is 1000 >> 8 = 3
+    drop_case(16'h100, 1000, 8, 0, 0, 0, 3000, 0, 0, 129, 1, 1000, 1000, 128, 1, 1,
+              "allowance capped at Acur / 8, one byte over");
+    drop_case(16'h100, 1000, 8, 0, 0, 0, 3000, 0, 0, 128, 1, 1000, 1000, 128, 0, 0,
+              "allowance capped at Acur / 8, at Ael");
+    // elapsed floor (1000 * 64) >> 8 = 250
+    drop_case(16'h100, 1000, 8, 0, 0, 63, 0, 0, 1500, 251, 0, 1000, 1000, 250, 1, 1,
+              "elapsed floor over, R 1.5 Aprev, u 0");
+    drop_case(16'h100, 1000, 8, 0, 0, 63, 0, 21846, 1500, 251, 1, 1000, 1000, 250, 1, 1,
+              "elapsed floor over, R 1.5 Aprev, u 21846");
+    // a zero weight is over without a hold bit
+    drop_case(16'h0, 1000, AR_RESET, 0, 0, 0, 3000, 0, 0, 200, 1, 1000, 1000, 128, 1, 0,
+              "zero weight over");
     // kp and kc scale separately: 1066666 << 0 and << 6
-    drop_case(16'h100, 0, AR_RESET, 6, 0, 1, 1066667, 1066667, 1, 1066666, 68266624,
-              "one byte over at kp 0, u 1");
-    drop_case(16'h100, 0, AR_RESET, 6, 0, 1, 2133332, 1066667, 0, 1066666, 68266624,
-              "previous window twice over at kp 0, u 1");
-    // floor above the weighted share: (256 * 8) >> 11 = 1, floor 1000
-    drop_case(16'h100, 1000, 8, 0, 0, 32767, 2000, 0, 0, 1000, 1000, "floor, u 32767");
-    drop_case(16'h100, 1000, 8, 0, 0, 32768, 2000, 0, 1, 1000, 1000, "floor, u 32768");
-    drop_case(16'h100, 1000, 8, 0, 0, 1, 1000, 1000, 1, 1000, 1000, "at the floor");
-    // heavy weight: (65535 * 16777215) >> 11 = 536862720, saturated after the shift
-    drop_case(16'hffff, 0, 24'hff_ffff, 6, 6, 1, 28'hfff_ffff, 28'hfff_ffff, 1, 28'hfff_ffff,
-              28'hfff_ffff, "saturated allotment");
-    // zero weight drops any traffic: u R < R 2^16 for every u
-    drop_case(16'h0, 0, AR_RESET, 0, 0, 16'hffff, 1, 0, 0, 0, 0, "zero allotment");
-    // 1000 bytes against 1: drops for u < 65470.46
-    drop_case(16'h100, 0, 8, 0, 0, 65470, 0, 1000, 0, 1, 1, "u 65470");
-    drop_case(16'h100, 0, 8, 0, 0, 65471, 0, 1000, 1, 1, 1, "u 65471");
+    drop_case(16'h100, 0, AR_RESET, 6, 0, 255, 0, 1, 1066667, 68266624, 1, 1066666, 68266624,
+              68266624, 0, 0, "R one byte over at kp 0, not over, u 1");
+    drop_case(16'h100, 0, AR_RESET, 6, 0, 255, 0, 1, 0, 68266625, 1, 1066666, 68266624,
+              68266624, 1, 1, "C one byte over at kc 6, u 1");
+    // saturated allotment plus the largest allowance needs the 29th bit
+    drop_case(16'hffff, 0, 24'hff_ffff, 6, 6, 255, 14'h3fff, 0, 28'hfff_ffff, 28'hfff_ffff, 1,
+              28'hfff_ffff, 28'hfff_ffff, 29'd268451838, 0, 0, "saturated allotment");
+    // zero allotment drops any byte for every u
+    drop_case(16'h0, 0, AR_RESET, 0, 0, 10, 3000, 16'hffff, 0, 1, 0, 0, 0, 0, 1, 0,
+              "zero allotment");
     // half weight: (128 * 8533333) >> 11 = 533333
-    drop_case(16'h080, 0, AR_RESET, 1, 1, 1, 1066666, 1066666, 1, 1066666, 1066666,
-              "half weight at kc 1");
+    drop_case(16'h080, 0, AR_RESET, 1, 1, 255, 0, 1, 1066666, 1066666, 1, 1066666, 1066666,
+              1066666, 0, 0, "half weight at kc 1");
   endtask
 
   // end to end
@@ -355,7 +378,8 @@ module brc_afd_model_selftest;
     rd(12'h090, 32'h6);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
 
-    // insertion, hits and fallback in set 0x123
+    // insertion, hits and fallback in set 0x123; the elapsed allotment of weight 1 at the reset AR
+    // and T_w = 2^16 is ((8533333 * (f + 1)) >> 8) * 256 >> 11 << 2, plus the reset ALLOW of 3000
     go(4120);
     desc(s[0], 1, 100);
     desc(s[0], 1, 50);
@@ -367,15 +391,15 @@ module brc_afd_model_selftest;
     desc(s[4], 1, 3);
     desc(s[0], 1, 1);
     check(m.verdict_q[0].accept_cycle == 4120, "acceptance cycle counted from T0");
-    verdict(1, 0, 14'h0123, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0123, 1, 0, 0, 150, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h1123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h2123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h3123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
-    verdict(1, 1, 14'd1, 1, 0, 0, 7, A_DEFAULT, A_DEFAULT);
-    verdict(1, 1, 14'd2, 2, 0, 0, 9, A_DEFAULT, A_DEFAULT);
-    verdict(1, 1, 14'd1, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0123, 1, 0, 0, 151, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 150, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 0, 14'h2123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 0, 14'h3123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 1, 14'd1, 1, 0, 0, 7, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 1, 14'd2, 2, 0, 0, 9, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 1, 14'd1, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 151, A_DEFAULT, A_DEFAULT, 286332);
 
     // install with pin into the full set evicts way 0; a descriptor in w delays the start
     command(5000, s[4], 32'h151, 3'd1);
@@ -388,12 +412,12 @@ module brc_afd_model_selftest;
     rd(12'h09c, 32'h0000_051b);
     rd(12'h0a0, 32'h0);
     rd(12'h0a4, 32'h0);
-    verdict(1, 0, 14'h1123, 1, 0, 0, 11, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 11, A_DEFAULT, A_DEFAULT, 336332);
     go(5030);
     desc(s[0], 1, 2);
     desc(s[4], 1, 20);
-    verdict(1, 1, 14'd1, 1, 0, 0, 12, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0123, 1, 0, 0, 20, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd1, 1, 0, 0, 12, A_DEFAULT, A_DEFAULT, 336332);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 20, A_DEFAULT, A_DEFAULT, 336332);
 
     // delete reports the raw entry, and the freed way takes the next new flow
     command(5040, s[1], 32'h1, 3'd4);
@@ -403,7 +427,7 @@ module brc_afd_model_selftest;
     rd(12'h0a0, 32'd11);
     go(5070);
     desc(s[5], 1, 4);
-    verdict(1, 0, 14'h1123, 1, 0, 0, 4, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 4, A_DEFAULT, A_DEFAULT, 336332);
 
     // read by index, then unpin
     command(5080, 64'h0, 32'h0123_0000, 3'd6);
@@ -429,7 +453,7 @@ module brc_afd_model_selftest;
     rd(12'h090, 32'h0000_0006);
     go(5252);
     desc(s[6], 1, 5);
-    verdict(1, 1, 14'd1, 1, 0, 0, 17, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd1, 1, 0, 0, 17, A_DEFAULT, A_DEFAULT, 352996);
 
     // configuration for the commit
     go(10000);
@@ -438,8 +462,10 @@ module brc_afd_model_selftest;
     wr_ok(12'h210, 32'h041);
     wr_ok(12'h20c, 32'hff_ffff);
     wr_ok(12'h24c, 1000);
+    wr_ok(12'h108, 100);
     rd(12'h100, 14);
     rd(12'h210, 32'h041);
+    rd(12'h108, 100);
     go(60000);
     wr_ok(12'h008, 1);
     go(60003);
@@ -448,9 +474,11 @@ module brc_afd_model_selftest;
     wr_err(12'h200, 32'h4000);
     wr_err(12'h008, 1);
     wr_err(12'h300, 32'h100);
+    wr_err(12'h108, 5);
 
     // commit at the first boundary, 65535, which is also an update cycle; class 0 steps in
-    // 65536 with the new increase shift, 8533333 + (8533333 >> 1)
+    // 65536 with the new increase shift, 8533333 + (8533333 >> 1), because its first descriptors
+    // count for the seen flag only from 65546
     b = 65535;
     go(b - 1);
     desc(sig_a, 0, 1000);
@@ -460,13 +488,14 @@ module brc_afd_model_selftest;
     tick(.acc(1), .sig(sig_a), .cls(0), .len(1000), .eval(1), .addr(12'h0c0));
     check(last_rdata == {8'd0, AR_RESET}, "AR of class 0 in the first cycle of the new bank");
     rd(12'h0c0, 12799999);
-    verdict(1, 0, 14'h0200, 0, 0, 0, 1000, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0200, 0, 0, 0, 2000, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0200, 0, 1, 2000, 1000, 4266664, 1066666);
+    verdict(1, 0, 14'h0200, 0, 0, 0, 1000, A_DEFAULT, A_DEFAULT, 4269664);
+    verdict(1, 0, 14'h0200, 0, 0, 0, 2000, A_DEFAULT, A_DEFAULT, 4269664);
+    verdict(1, 0, 14'h0200, 0, 1, 2000, 1000, 4266664, 1066666, 4266);
     rd(12'h004, 32'h0001_0102);
     rd(12'h0c8, 1000);
     rd(12'h0cc, {8'd0, AR_RESET});
     rd(12'h100, 16);
+    rd(12'h108, 3000);
     go(b + 10);
     rd(12'h004, 32'h0001_0102);
     go(b + 13);
@@ -479,6 +508,7 @@ module brc_afd_model_selftest;
     rd(12'h0c0, 12799999);
     rd(12'h0c0, 12000000);
     rd(12'h100, 14);
+    rd(12'h108, 100);
     go(b + 33);
     rd(12'h0c0, 12000000);
     rd(12'h0c0, 11250000);
@@ -491,7 +521,7 @@ module brc_afd_model_selftest;
     rd_err(12'h2fc);
     rd_err(12'h380);
     rd_err(12'h0e0);
-    rd_err(12'h108);
+    rd_err(12'h10c);
     rd_err(12'h064);
     rd_err(12'hffc);
     wr_err(12'h000, 0);
@@ -508,7 +538,16 @@ module brc_afd_model_selftest;
     wr_ok(12'h104, 8);
     rd(12'h104, 8);
     wr_ok(12'h104, 16);
-    wr_err(12'h010, 32'hffff_0000);
+    wr_err(12'h010, 32'h8000_0000);
+    wr_err(12'h010, 0);
+    rd(12'h010, 32'hace1);
+    wr_ok(12'h010, 32'hffff_ffff);
+    rd(12'h010, 32'h7fff_ffff);
+    wr_ok(12'h010, 32'h0001_0000);
+    rd(12'h010, 32'h0001_0000);
+    wr_ok(12'h108, 32'hffff_ffff);
+    rd(12'h108, 32'h3fff);
+    wr_ok(12'h108, 100);
     wr_err(12'h014, 1);
     wr_err(12'h014, 32'h100);
     wr_err(12'h018, 3);
@@ -538,7 +577,8 @@ module brc_afd_model_selftest;
     wr_ok(12'h008, 0);
     rd(12'h004, 32'h0001_0100);
 
-    // the decayed share of class 0 and two seeded samples
+    // the decayed share of class 0 and seeded samples: Acur = (256 * 64) >> 11 = 8, and the
+    // ALLOW of 100 is capped at 8 >> 3 = 1
     go(81919);
     rd(12'h004, 32'h0001_0100);
     rd(12'h004, 32'h0002_0100);
@@ -549,15 +589,15 @@ module brc_afd_model_selftest;
     check(m.lfsr_state() == 1, "seed loaded in the completion cycle");
     desc(sig_b, 0, 100);
     desc(sig_b, 0, 100);
-    verdict(0, 0, 14'h0300, 0, 1, 0, 100, 8, 8);
-    verdict(0, 0, 14'h0300, 0, 1, 0, 200, 8, 8);
+    verdict(0, 0, 14'h0300, 0, 1, 0, 100, 8, 8, 1);
+    verdict(0, 0, 14'h0300, 0, 1, 0, 200, 8, 8, 1);
     go(82010);
     tick(.acc(1), .sig(sig_d), .cls(4), .len(100), .eval(1), .write(1), .addr(12'h010),
          .wdata(32'hffff));
-    check(m.lfsr_state() == 16'hffff, "seed replaces the advance of the write cycle");
+    check(m.lfsr_state() == 31'h0000_ffff, "seed replaces the advance of the write cycle");
     desc(sig_b, 0, 100);
-    verdict(1, 0, 14'h0500, 4, 1, 0, 100, 1066666, 1066666);
-    verdict(1, 0, 14'h0300, 0, 1, 0, 300, 8, 8);
+    verdict(1, 0, 14'h0500, 4, 1, 0, 100, 1066666, 1066666, 8433);
+    verdict(1, 0, 14'h0300, 0, 1, 0, 300, 8, 8, 1);
     go(82030);
     wr_ok(12'h040, 0);
     go(82033);
@@ -585,7 +625,7 @@ module brc_afd_model_selftest;
     rd(12'h044, 21);
     rd(12'h04c, 210);
     for (int i = 0; i < 21; i++)
-      verdict(1, 0, 14'h0400, 3, 1, 0, 28'(10 * (i + 1)), 1066666, 1066666);
+      verdict(1, 0, 14'h0400, 3, 1, 0, 28'(10 * (i + 1)), 1066666, 1066666, 529266);
 
     // flush of class 5
     go(100000);
@@ -599,13 +639,13 @@ module brc_afd_model_selftest;
     for (int k = 0; k < 4; k++) desc(flush_sig[k], 5, 10);
     desc(flush_sig[4], 5, 7);
     for (int k = 0; k < 4; k++) verdict(1, 0, 14'(k * 4096 + 12'h456), 5, 1, 0, 10, 1066666,
-                                        1066666);
-    verdict(1, 1, 14'd5, 5, 1, 0, 5, 1066666, 1066666);
-    verdict(1, 0, 14'h0456, 5, 1, 0, 20, 1066666, 1066666);
-    verdict(1, 0, 14'h0456, 5, 1, 0, 30, 1066666, 1066666);
+                                        1066666, 112599);
+    verdict(1, 1, 14'd5, 5, 1, 0, 5, 1066666, 1066666, 112599);
+    verdict(1, 0, 14'h0456, 5, 1, 0, 20, 1066666, 1066666, 112599);
+    verdict(1, 0, 14'h0456, 5, 1, 0, 30, 1066666, 1066666, 112599);
     for (int k = 0; k < 4; k++) verdict(1, 0, 14'(k * 4096 + 12'h456), 5, 1, 0, 10, 1066666,
-                                        1066666);
-    verdict(1, 1, 14'd5, 5, 1, 0, 7, 1066666, 1066666);
+                                        1066666, 112599);
+    verdict(1, 1, 14'd5, 5, 1, 0, 7, 1066666, 1066666, 112599);
     // the sweep takes every idle slot from 100019 on, so its last visit is in 104114
     go(100030);
     wr_err(12'h00c, 2);
@@ -622,7 +662,7 @@ module brc_afd_model_selftest;
     go(e);
     wr_ok(12'h020, 32'h1234_5678);
     desc(sig_a, 0, 1);
-    verdict(1, 0, 14'h0200, 0, 1, 0, 1, 8, 8);
+    verdict(1, 0, 14'h0200, 0, 1, 0, 1, 8, 8, 6);
     check(m.desc_blocked_next(), "desc_ready low from w + 1");
     go(e + 3);
     rd_masked(12'h004, 32'h000b_0101, 32'hffff_ffff);
@@ -637,7 +677,7 @@ module brc_afd_model_selftest;
     go(e + 4140);
     desc(sig_a, 0, 5);
     afd_hash(sig_a, 64'h7f4a_7c15_1234_5678, set, tag);
-    verdict(1, 0, {2'b00, set}, 0, 1, 0, 5, 8, 8);
+    verdict(1, 0, {2'b00, set}, 0, 1, 0, 5, 8, 8, 8);
     begin
       bit live;
       bit pinned;
@@ -667,6 +707,7 @@ module brc_afd_model_selftest;
     m.reset();
     check(m.verdict_q.size() == 0 && m.cycle() == 0, "reset discards verdicts, T0 is cycle 0");
     rd(12'h010, 32'hace1);
+    rd(12'h108, 3000);
     rd(12'h004, 32'h1);
     rd(12'h0c0, {8'd0, AR_RESET});
     rd(12'h014, 16);
@@ -747,11 +788,11 @@ module brc_afd_model_selftest;
     rd(12'h090, 32'h5);
     rd(12'h090, 32'h0777_000a);
     rd(12'h0a0, 4);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 10, A_DEFAULT, A_DEFAULT, 1252996);
     for (int i = 0; i < 32; i++)
-      verdict(1, 0, 14'h0777, 6, 1, 0, 28'(11 + i), A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 2, A_DEFAULT, A_DEFAULT);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 4, A_DEFAULT, A_DEFAULT);
+      verdict(1, 0, 14'h0777, 6, 1, 0, 28'(11 + i), A_DEFAULT, A_DEFAULT, 1269664);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 2, A_DEFAULT, A_DEFAULT, 1269664);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 4, A_DEFAULT, A_DEFAULT, 1269664);
 
     // pin, then a second flush, with the pinned entry read before and after the sweep passes
     // its set (visit 1,911); the sweep gives way to the commands in 160110 and 162010 and to the
@@ -766,7 +807,7 @@ module brc_afd_model_selftest;
     rd(12'h09c, 32'h0002_006b);
     go(160200);
     desc(x, 6, 5);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 9, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 9, A_DEFAULT, A_DEFAULT, 1902996);
     command(162000, 64'h0, 32'h0777_0000, 3'd6);
     go(162019);
     rd(12'h09c, 32'h0002_006f);
@@ -789,7 +830,7 @@ module brc_afd_model_selftest;
     rd(12'h0a4, 9);
     go(200100);
     desc(x, 6, 3);
-    verdict(1, 0, 14'h0777, 6, 2, 9, 3, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 2, 9, 3, A_DEFAULT, A_DEFAULT, 236332);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
@@ -948,9 +989,12 @@ module brc_afd_model_selftest;
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
-  // AR of class c in the cycle of the read
-  function automatic void ar_is(int c, bit [23:0] exp);
-    rd(12'h0c0 + 12'(4 * c), {8'd0, exp});
+  // AR of class c in the cycle of the read, optionally with a descriptor in the same cycle
+  function automatic void ar_is(int c, bit [23:0] exp, bit acc = 0, bit [63:0] sig = 0,
+                                bit [2:0] cls = 0, bit [13:0] len = 0);
+    tick(.acc(acc), .sig(sig), .cls(cls), .len(len), .eval(1), .addr(12'h0c0 + 12'(4 * c)));
+    check(!last_err && last_rdata == {8'd0, exp}, $sformatf(
+          "AR of class %0d 0x%06h, expected 0x%06h", c, last_rdata, exp));
   endfunction
 
   // command status and the five result registers, read in consecutive cycles
@@ -966,15 +1010,23 @@ module brc_afd_model_selftest;
 
   // one averaging and step datapath visits class t mod 8; bank B1 (TUPD 16381, increase shift 1,
   // decrease shift 2) from 65536, bank B2 (TUPD 8, shifts 2 and 3, class 7 ARMIN 9700000, class 2
-  // ARMAX 5000000) from 81920; the average shift is 0, so a step in t sees the depth of t - 9
+  // ARMAX 5000000) from 81920; the average shift is 0, so a step in t sees the depth of t - 9;
+  // below QMIN a class rises when one of its flows is held or it has had no traffic for a window
   task automatic test_fair_share();
     bit [63:0] x;
+    bit [63:0] y;
+    bit [63:0] light;
+    bit [63:0] heavy[4];
     bit [23:0] ar_b1;
+    int unsigned held_late;
 
     m = new(12);
     qdepth = 0;
     m.reset();
     x = sig_at(12'h0aa, 52'h7777);
+    y = sig_at(12'h0ab, 52'h7778);
+    light = sig_at(12'h0ac, 52'h7779);
+    for (int i = 0; i < 4; i++) heavy[i] = sig_at(12'h0b0 + 12'(i), 52'h7000 + 52'(i));
 
     go(10);
     wr_ok(12'h100, 14);
@@ -985,8 +1037,24 @@ module brc_afd_model_selftest;
     end
     wr_ok(12'h008, 1);
 
+    // one flow of each odd class at 16,383 bytes every fourth cycle is above its allotment from
+    // about 61,000 on, so those classes are held when they step after 65535; class 2 has seen a
+    // flow within its allotment, and classes 0, 4 and 6 no traffic
+    go(59990);
+    desc(light, 2, 100);
+    go(60000);
+    for (int t = 0; t < 5400; t++) desc(heavy[t%4], 3'(2 * (t % 4) + 1), 14'd16383);
+    held_late = 0;
+    while (m.verdict_q.size() != 0) begin
+      brc_afd_verdict_t v;
+      v = m.verdict_q.pop_front();
+      if (v.accept_cycle >= 61500 && v.hold) held_late++;
+    end
+    check(held_late == 3900, $sformatf("%0d of 3,900 heavy descriptors from 61,500 held",
+                                       held_late));
+
     // the commit in 65535 is also an update cycle of the reset bank, so every class steps in
-    // its first visit with the increase shift of B1: 8533333 + 4266666
+    // its first visit with the increase shift of B1: 8533333 + 4266666, except class 2
     ar_b1 = 24'd12799999;
     go(65535);
     ar_is(7, AR_RESET);
@@ -999,6 +1067,14 @@ module brc_afd_model_selftest;
     ar_is(7, AR_RESET);
     ar_is(7, ar_b1);
     ar_is(0, ar_b1);
+    ar_is(6, ar_b1);
+    ar_is(1, ar_b1);
+    ar_is(2, AR_RESET);
+
+    // y is above its allotment of the first 1/256: (12799999 >> 8) * 256 >> 11 = 6249, + 3000
+    go(65550);
+    desc(y, 1, 10000);
+    verdict(1, 0, 14'h00ab, 1, 1, 0, 10000, 6399996, 1599999, 9249);
 
     go(66000);
     wr_ok(12'h104, 8);
@@ -1007,11 +1083,18 @@ module brc_afd_model_selftest;
     wr_ok(12'h24c, 5000000);
     rd(12'h104, 8);
 
-    // depths: decrease for classes 0, 5 and 7, increase for class 1, hold for 2, 3 and 6
+    // depths: decrease for classes 0, 5 and 7, below QMIN for classes 1 and 4, hold for 2, 3
+    // and 6
     go(70000);
     wr_ok(12'h008, 1);
     qdepth = {24'h02_0000, 24'h00_8000, 24'h02_0000, 24'h0, 24'h00_8000, 24'h00_8000, 24'h0,
               24'h02_0000};
+
+    // class 4 is seen in the window before B2, so it does not rise below QMIN in 81932; the flow
+    // of class 2 keeps way 0 of the set
+    go(81000);
+    desc(light, 4, 100);
+    verdict(1, 0, 14'h10ac, 4, 1, 0, 100, 6399996, 1599999, 1515499);
 
     // class 4 is above QMAX only in 81915, which its visit in 81916 samples
     go(81915);
@@ -1031,10 +1114,13 @@ module brc_afd_model_selftest;
     qdepth[7*24+:24] = 24'h0;
     tick(.acc(1), .sig(x), .cls(7), .len(100), .eval(1), .addr(12'h0dc));
     check(last_rdata == 9700000, "class 7 stepped with B1 and clamped to the ARMIN of B2");
-    verdict(1, 0, 14'h00aa, 7, 1, 0, 100, 6399996, 1599999);
-    verdict(1, 0, 14'h00aa, 7, 2, 100, 100, 1212500, 1212500);
+    verdict(1, 0, 14'h00aa, 7, 1, 0, 100, 6399996, 1599999, 1602999);
+    verdict(1, 0, 14'h00aa, 7, 2, 100, 100, 1212500, 1212500, 7736);
+
+    // class 1 rises with B2 because of y, class 4 falls with B2 and does not rise again, and
+    // x keeps class 7 held for its steps in 81935, 81943 and 81951
     ar_is(2, 5000000);
-    ar_is(0, 11200000);
+    ar_is(0, 11200000, 1, x, 7, 8000);
     ar_is(1, 15999998);
     ar_is(4, ar_b1);
     ar_is(4, 11200000);
@@ -1042,22 +1128,157 @@ module brc_afd_model_selftest;
     ar_is(3, ar_b1);
 
     // B2 updates every 8 cycles from 81927; class 7 is visited in each update cycle and keeps
-    // its flag, so it steps in 81935, 81943 and 81951
+    // its step flag, so it steps in 81935, 81943 and 81951
     ar_is(0, 11200000);
     ar_is(0, 9800000);
+    desc(x, 7, 8000);
     go(81933);
-    ar_is(4, 14000000);
+    ar_is(4, 11200000);
     go(81935);
     ar_is(7, 9700000);
     ar_is(0, 9800000);
     ar_is(7, 12125000);
-    ar_is(0, 8575000);
+    ar_is(0, 8575000, 1, x, 7, 8000);
     ar_is(2, 5000000);
     go(81943);
     ar_is(7, 12125000);
     ar_is(7, 15156250);
     go(81952);
     ar_is(7, 24'hff_ffff);
+    ar_is(4, 11200000);
+    verdict(1, 0, 14'h00aa, 7, 2, 100, 8100, 1212500, 1212500, 7736);
+    verdict(1, 0, 14'h00aa, 7, 2, 100, 16100, 1212500, 1212500, 7736);
+    verdict(1, 0, 14'h00aa, 7, 2, 100, 24100, 1515625, 1515625, 8920);
+    check(m.rule_errors == 0, "no descriptor where desc_ready is low");
+  endtask
+
+  // held and seen flags at TUPD_CFG = 8 from the commit in 65535, below QMIN: class 2 steps in
+  // 65538 + 8n with increase shift 4, and new flows of class 2 take profile 2 of weight 1/256,
+  // so that Acur = AR >> 11; WIN_ALLOW is 0
+  task automatic test_held();
+    bit [63:0] none;
+    bit [63:0] over;
+    bit [63:0] idle;
+    brc_afd_verdict_t v;
+
+    m = new(12);
+    qdepth = 0;
+    m.reset();
+    none = sig_at(12'h0c1, 52'h1);
+    over = sig_at(12'h0c2, 52'h2);
+    idle = sig_at(12'h0c3, 52'h3);
+
+    go(10);
+    wr_ok(12'h100, 14);
+    wr_ok(12'h104, 8);
+    wr_ok(12'h250, 32'h0002_0644);
+    wr_ok(12'h24c, 32'hff_ffff);
+    wr_ok(12'h26c, 32'hff_ffff);
+    wr_ok(12'h310, 1);
+    wr_ok(12'h108, 0);
+    wr_ok(12'h008, 1);
+
+    // a flow of class 2 in the first window keeps its seen flag up through the second
+    go(60000);
+    desc(none, 2, 0);
+    verdict(1, 0, 14'h00c1, 2, 0, 0, 0, A_DEFAULT, A_DEFAULT, 3919664);
+
+    // class 3 rises in 65539, 65547 and 65555 until its first descriptor counts in 65557
+    go(65539);
+    ar_is(2, AR_RESET);
+    ar_is(3, 9066666, 1, none, 2, 0);
+    tick();
+    desc(over, 2, 100);
+    go(65545);
+    desc(idle, 3, 100);
+    verdict(1, 0, 14'h00c1, 2, 1, 0, 0, A_DEFAULT, 1066666, 4166);
+    verdict(1, 0, 14'h00c2, 2, 1, 0, 100, 16664, 4166, 16);
+    verdict(1, 0, 14'h00c3, 3, 1, 0, 100, 4533332, 1133333, 4427);
+
+    // over, accepted in 65542, sets the flag at the end of 65554, a step cycle, so the flag
+    // stays for the step in 65562
+    go(65553);
+    ar_is(2, AR_RESET);
+    check(!m.held_flag(2), "flag set before the end of t+12");
+    ar_is(2, AR_RESET);
+    check(m.held_flag(2), "flag set at the end of t+12 lost in the step of the same cycle");
+    ar_is(2, AR_RESET);
+    ar_is(3, 10235415);
+    go(65562);
+    ar_is(2, AR_RESET);
+    ar_is(2, 9066666);
+    check(!m.held_flag(2), "flag not cleared by the step");
+    ar_is(3, 10235415);
+    go(65571);
+    ar_is(2, 9066666);
+
+    // accepted in 65589, set at the end of 65601, seen by the step in 65602
+    go(65589);
+    desc(over, 2, 100);
+    verdict(1, 0, 14'h00c2, 2, 1, 0, 200, 17708, 4427, 17);
+    go(65600);
+    ar_is(2, 9066666);
+    check(!m.held_flag(2), "flag set at the end of t+11");
+    ar_is(2, 9066666);
+    check(m.held_flag(2), "flag not set at the end of t+12");
+    ar_is(2, 9066666);
+    ar_is(2, 9633332);
+    go(65611);
+    ar_is(2, 9633332);
+
+    // a flag set before a commit is kept through it and used with the new increase shift 2;
+    // at the end of the window over passes Acur = 9633332 >> 11 = 4703
+    go(65700);
+    wr_ok(12'h250, 32'h0002_0642);
+    wr_ok(12'h008, 1);
+    go(81905);
+    desc(over, 2, 5000);
+    verdict(1, 0, 14'h00c2, 2, 1, 0, 5200, 18812, 4703, 4703);
+    go(81915);
+    ar_is(2, 9633332);
+    go(81918);
+    check(m.held_flag(2), "flag of the descriptor in 81905 not set");
+    go(81920);
+    check(m.held_flag(2) && m.generation() == 2, "commit changed the flag");
+    go(81922);
+    ar_is(2, 9633332);
+    ar_is(2, 12041665);
+
+    // class 3, seen in the second window only, is idle for the whole third window and rises at
+    // its first step in the fourth; class 2 holds in the third window once its flag is used
+    go(81930);
+    ar_is(2, 12041665);
+    ar_is(3, 10235415);
+    go(98307);
+    check(!m.seen_flag(3) && !m.seen_flag(2), "seen flags after the third window");
+    ar_is(3, 10235415);
+    ar_is(3, 10875128);
+
+    // reset clears every flag
+    desc(over, 2, 100);
+    v = m.verdict_q.pop_front();
+    check(v.hold, "over not held in the fourth window");
+    go(98321);
+    check(!m.held_flag(2), "flag of the descriptor in 98309 set early");
+    tick();
+    check(m.held_flag(2), "flag of the descriptor in 98309 not set");
+
+    // a seen flag set at the end of the boundary cycle 114687 moves to prev_c with it
+    go(114675);
+    desc(idle, 4, 100);
+    desc(idle, 5, 100);
+    void'(m.verdict_q.pop_front());
+    void'(m.verdict_q.pop_front());
+    go(114688);
+    check(m.seen_flag(4) && !m.seen_flag(5), "seen flags set in and after the boundary cycle");
+    tick();
+    check(m.seen_flag(5), "seen flag set after the boundary cycle");
+    go(131072);
+    check(!m.seen_flag(4) && m.seen_flag(5), "seen flags one window later");
+    m.reset();
+    m.reset();
+    for (int c = 0; c < 8; c++)
+      check(!m.held_flag(c) && !m.seen_flag(c), $sformatf("flags of class %0d after reset", c));
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
@@ -1086,18 +1307,18 @@ module brc_afd_model_selftest;
     // class 5, all in epoch 0 except F
     go(5000);
     desc(flow_u, 1, 100);
-    verdict(1, 0, 14'h0010, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0010, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT, 336332);
     command(5100, flow_p, 32'h132, 3'd1);
     command(5200, flow_q, 32'h105, 3'd1);
     go(6000);
     desc(flow_p, 2, 200);
-    verdict(1, 0, 14'h0020, 2, 0, 0, 200, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0020, 2, 0, 0, 200, A_DEFAULT, A_DEFAULT, 402996);
     go(70000);
     desc(flow_p, 2, 300);
-    verdict(1, 0, 14'h0020, 2, 1, 200, 300, 4266664, 1066666);
+    verdict(1, 0, 14'h0020, 2, 1, 200, 300, 4266664, 1066666, 294666);
     go(70010);
     desc(flow_f, 5, 50);
-    verdict(1, 0, 14'h1030, 5, 1, 0, 50, 4266664, 1066666);
+    verdict(1, 0, 14'h1030, 5, 1, 0, 50, 4266664, 1066666, 294666);
 
     // flush of class 5: marker in 80001, visit of set 0 in 80002, the read in 80003, and the
     // visit of set 0x030 in 80051; F is flushed but still valid when read, and invalid after
@@ -1169,16 +1390,16 @@ module brc_afd_model_selftest;
     go(70000);
     desc(extra, 3, 10);
     desc(pinned[0], 3, 7);
-    verdict(1, 1, 14'd3, 3, 1, 0, 10, 4266664, 1066666);
-    verdict(1, 0, 14'h00bb, 3, 1, 0, 7, 4266664, 1066666);
+    verdict(1, 1, 14'd3, 3, 1, 0, 10, 4266664, 1066666, 294666);
+    verdict(1, 0, 14'h00bb, 3, 1, 0, 7, 4266664, 1066666, 294666);
 
     // epoch 65 starts in 1,114,112
     go(1114200);
     rd(12'h004, 32'h0001_0100);
     desc(extra, 3, 20);
     desc(pinned[0], 3, 5);
-    verdict(1, 1, 14'd3, 3, 1, 0, 20, 1066666, 1066666);
-    verdict(1, 0, 14'h00bb, 3, 1, 0, 5, 1066666, 1066666);
+    verdict(1, 1, 14'd3, 3, 1, 0, 20, 1066666, 1066666, 11333);
+    verdict(1, 0, 14'h00bb, 3, 1, 0, 5, 1066666, 1066666, 11333);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
@@ -1219,6 +1440,7 @@ module brc_afd_model_selftest;
     test_slots();
     test_sweeps();
     test_fair_share();
+    test_held();
     test_read_results();
     test_epoch_wrap();
     test_narrow_epoch();

@@ -1,0 +1,803 @@
+// the tests set the stimulus knobs, and the plan of the base class is only declared
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+package brc_afd_lfsr_tests_pkg;
+  import brc_afd_model_pkg::*;
+  import brc_afd_tb_pkg::*;
+
+  typedef struct {
+    bit [63:0]        sig;
+    bit [13:0]        len;
+    bit               admit;
+    brc_afd_verdict_t pred;
+  } lfsr_result_t;
+
+  // the scoreboard compares every verdict with the model; these tests also keep the model's
+  // record of each descriptor, taken in its acceptance cycle, to work out their own figures
+  virtual class lfsr_stim extends brc_afd_stim;
+    brc_afd_env       env;
+    bit               on;
+    brc_afd_verdict_t taken  [$];
+    lfsr_result_t     results[$];
+
+    function new(brc_afd_env test_env);
+      env = test_env;
+    endfunction
+
+    pure virtual function bit plan(longint unsigned cycle, output bit [63:0] sig,
+                                   output bit [2:0] cls, output bit [13:0] len);
+
+    // called after the model has stepped the cycle just sampled
+    virtual function bit next(longint unsigned cycle, output bit [63:0] sig, output bit [2:0] cls,
+                              output bit [13:0] len);
+      sig = '0;
+      cls = '0;
+      len = '0;
+      if (!env.in_reset && env.ports.desc_valid && env.ports.desc_ready) begin
+        if (env.model.verdict_q.size() == 0 || env.model.verdict_q[$].accept_cycle != env.tcycle)
+          env.error($sformatf("no model record of the descriptor accepted in %0d", env.tcycle));
+        else taken.push_back(env.model.verdict_q[$]);
+      end
+      if (!on || env.in_reset) return 0;
+      return plan(cycle, sig, cls, len);
+    endfunction
+
+    virtual function void on_verdict(longint unsigned cycle, bit [63:0] sig, bit [2:0] cls,
+                                     bit [13:0] len, bit admit, bit shared, bit [13:0] flow);
+      lfsr_result_t r;
+      if (taken.size() == 0) begin
+        env.error("verdict without a model record");
+        return;
+      end
+      r.pred  = taken.pop_front();
+      r.sig   = sig;
+      r.len   = len;
+      r.admit = admit;
+      results.push_back(r);
+    endfunction
+
+    function int window_of(longint unsigned t);
+      int n = 0;
+      foreach (env.boundaries[i]) if (env.boundaries[i] < t) n++;
+      return n;
+    endfunction
+  endclass
+
+  // descriptors at chosen cycles
+  class lfsr_stim_at extends lfsr_stim;
+    bit [63:0] at_sig[longint unsigned];
+    bit [ 2:0] at_cls[longint unsigned];
+    bit [13:0] at_len[longint unsigned];
+
+    function new(brc_afd_env test_env);
+      super.new(test_env);
+      on = 1;
+    endfunction
+
+    function void add(longint unsigned t, bit [63:0] sig, bit [2:0] cls, bit [13:0] len);
+      at_sig[t] = sig;
+      at_cls[t] = cls;
+      at_len[t] = len;
+    endfunction
+
+    virtual function bit plan(longint unsigned cycle, output bit [63:0] sig, output bit [2:0] cls,
+                              output bit [13:0] len);
+      sig = '0;
+      cls = '0;
+      len = '0;
+      if (!at_sig.exists(cycle)) return 0;
+      sig = at_sig[cycle];
+      cls = at_cls[cycle];
+      len = at_len[cycle];
+      return 1;
+    endfunction
+  endclass
+
+  // number of samples u out of 2^16 that drop a descriptor with these counts: drop_c holds for
+  // 2^16 - u above Acur 2^16 / C, and drop_r, while the flow is over or R is above 2 Aprev, for
+  // 2^16 - u above Aprev 2^16 / R
+  function automatic longint unsigned drop_samples(brc_afd_verdict_t v);
+    longint unsigned limit;
+    longint unsigned worst;
+    bit              gate;
+    worst = 0;
+    if (v.c != 0) begin
+      limit = (64'(v.acur) << 16) / 64'(v.c);
+      if (limit < 65536) worst = 65536 - limit;
+    end
+    gate = 64'(v.c) > ((64'(v.ael) < 64'(v.acur)) ? 64'(v.ael) : 64'(v.acur)) ||
+        64'(v.r) > 2 * 64'(v.aprev);
+    if (gate && v.r != 0) begin
+      limit = (64'(v.aprev) << 16) / 64'(v.r);
+      if (limit < 65536 && 65536 - limit > worst) worst = 65536 - limit;
+    end
+    return worst;
+  endfunction
+
+  // the rule for one sample
+  function automatic bit rule_admit(brc_afd_verdict_t v, bit [16:0] factor);
+    bit gate;
+    gate = 64'(v.c) > ((64'(v.ael) < 64'(v.acur)) ? 64'(v.ael) : 64'(v.acur)) ||
+        64'(v.r) > 2 * 64'(v.aprev);
+    return !((64'(v.acur) << 16) < 64'(v.c) * 64'(factor) ||
+             (gate && (64'(v.aprev) << 16) < 64'(v.r) * 64'(factor)));
+  endfunction
+
+  function automatic real admit_chance(brc_afd_verdict_t v);
+    return 1.0 - real'(drop_samples(v)) / 65536.0;
+  endfunction
+
+  // equal flows in a fixed rotation, one descriptor per cycle, at a fixed AR
+  class stim_rotation extends lfsr_stim;
+    bit [63:0] flows[$];
+    bit [13:0] size;
+    int        position;
+    int        left;
+
+    function new(brc_afd_env test_env);
+      super.new(test_env);
+    endfunction
+
+    virtual function bit plan(longint unsigned cycle, output bit [63:0] sig, output bit [2:0] cls,
+                              output bit [13:0] len);
+      sig = flows[position];
+      cls = 3'd0;
+      len = size;
+      if (left == 0) return 0;
+      position = (position + 1) % flows.size();
+      left--;
+      return 1;
+    endfunction
+  endclass
+
+  // Each flow offers 100 bytes a cycle against an allotment of (256 * 6553600) >> 11 = 819,200
+  // bytes per 2^14 cycles, half its rate. 12,000 descriptors a flow put the binomial spread of its
+  // admitted bytes near 1/sqrt(12000) = 0.91% of their mean.
+  class test_lfsr_rotation extends brc_afd_test;
+    localparam bit [23:0] FIXED_AR = 24'd6553600;
+    localparam int PER_FLOW = 12000;
+
+    int rotation;
+
+    function new();
+      super.new("lfsr_rotation");
+      if (!$value$plusargs("ROTATION=%d", rotation)) rotation = 15;
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 90_000 + longint'(rotation * PER_FLOW);
+    endfunction
+
+    virtual task body();
+      stim_rotation stim;
+      real          offered  [];
+      real          admitted [];
+      real          expected [];
+      real          variance [];
+      int           count    [];
+      int           flow_of  [bit [63:0]];
+      int           worst;
+      real          worst_z;
+
+      stim = new(env);
+      for (int i = 0; i < rotation; i++) begin
+        stim.flows.push_back(env.rng.next64());
+        flow_of[stim.flows[i]] = i;
+      end
+      stim.size = 14'(100 * rotation);
+      stim.left = rotation * PER_FLOW;
+      set_stim(stim);
+
+      wait_t0();
+      set_window(14);
+      write_expect(cls_reg(0, TB_CLS_ARMIN), 32'(FIXED_AR));
+      write_expect(cls_reg(0, TB_CLS_ARMAX), 32'(FIXED_AR));
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      while (env.gen == 0) tick();
+      stim.on = 1;
+      while (stim.results.size() < rotation * PER_FLOW) tick();
+
+      offered = new[rotation];
+      admitted = new[rotation];
+      expected = new[rotation];
+      variance = new[rotation];
+      count = new[rotation];
+      foreach (stim.results[k]) begin
+        lfsr_result_t r;
+        real          p;
+        int           i;
+        r = stim.results[k];
+        i = flow_of[r.sig];
+        p = admit_chance(r.pred);
+        if (r.pred.shared) fail("a rotation flow fell back to its shared entry");
+        count[i]++;
+        offered[i] += real'(r.len);
+        if (r.admit) admitted[i] += real'(r.len);
+        expected[i] += real'(r.len) * p;
+        variance[i] += real'(r.len) * real'(r.len) * p * (1.0 - p);
+      end
+
+      $display("rotation of %0d flows, %0d-byte descriptors, %0d each", rotation, stim.size,
+               PER_FLOW);
+      $display("%s", {"position descriptors offered admitted expected admitted/offered ",
+                      "expected/offered admitted/expected spread z"});
+      worst = 0;
+      worst_z = 0.0;
+      for (int i = 0; i < rotation; i++) begin
+        real spread;
+        real z;
+        spread = $sqrt(variance[i]);
+        z = (admitted[i] - expected[i]) / spread;
+        $display("%8d %11d %7.0f %8.0f %8.1f %16.4f %16.4f %18.4f %6.4f %5.2f", i, count[i],
+                 offered[i], admitted[i], expected[i], admitted[i] / offered[i],
+                 expected[i] / offered[i], admitted[i] / expected[i], spread / expected[i], z);
+        if (z < 0.0) z = -z;
+        if (z > worst_z) begin
+          worst_z = z;
+          worst = i;
+        end
+        check(count[i] == PER_FLOW, $sformatf("flow %0d has %0d verdicts", i, count[i]));
+        check(spread < 0.01 * expected[i], $sformatf(
+              "flow %0d: spread %.4f of its expected admitted bytes, not under 1%%", i,
+              spread / expected[i]));
+        check(z <= 3.0, $sformatf(
+              "position %0d of %0d: admitted %.0f bytes, expected %.1f, %.2f spreads away", i,
+              rotation, admitted[i], expected[i], z));
+      end
+      $display("largest deviation %.2f spreads at position %0d", worst_z, worst);
+    endtask
+  endclass
+
+  // A descriptor above its allotment with u = 0 must be dropped, because its factor 2^16 - u is
+  // 2^16. Class 3 runs at AR = 800000, so Acur = (256 * 800000) >> 11 = 100,000 bytes, and ten
+  // descriptors of 10,000 bytes and one of 1 byte end one byte above it, where only u = 0 drops.
+  class test_lfsr_zero_sample extends brc_afd_test;
+    localparam bit [23:0] FIXED_AR = 24'd800000;
+
+    typedef struct {
+      bit [30:0] seed;
+      bit        exp_admit;
+      bit        zero;
+    } zero_case_t;
+
+    function new();
+      super.new("lfsr_zero_sample");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 160_000;
+    endfunction
+
+    virtual task body();
+      lfsr_stim_at      stim;
+      bit        [63:0] flow;
+      zero_case_t       cases     [4];
+      longint unsigned  marked    [4];
+      bit               err;
+
+      stim = new(env);
+      set_stim(stim);
+      flow = env.rng.next64();
+      cases[0] = '{31'h0001_0000, 0, 1};
+      cases[1] = '{31'h7fff_0000, 0, 1};
+      cases[2] = '{31'h0000_ffff, 1, 0};
+      cases[3] = '{31'h0001_0000, 0, 1};
+
+      wait_t0();
+      set_window(14);
+      write_expect(cls_reg(3, TB_CLS_ARMIN), 32'(FIXED_AR));
+      write_expect(cls_reg(3, TB_CLS_ARMAX), 32'(FIXED_AR));
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      while (env.gen == 0) tick();
+
+      // one case in each window, the first with R of zero and the others with R one byte above
+      // Aprev
+      foreach (cases[n]) begin
+        longint unsigned w;
+        wait_window(window_index() + 1);
+        w = env.tcycle + 2000;
+        for (int i = 0; i < 10; i++) stim.add(w - 400 + 20 * i, flow, 3'd3, 14'd10000);
+        stim.add(w, flow, 3'd3, 14'd1);
+        marked[n] = w;
+        write_at(w, TB_LFSR_SEED, 32'(cases[n].seed), err);
+        check(!err, $sformatf("LFSR_SEED write of 0x%08h refused", cases[n].seed));
+      end
+      wait_window(window_index() + 1);
+      while (stim.results.size() < 44) tick();
+
+      foreach (cases[n]) begin
+        lfsr_result_t r;
+        bit           found = 0;
+        foreach (stim.results[k]) begin
+          if (stim.results[k].pred.accept_cycle == marked[n]) begin
+            r = stim.results[k];
+            found = 1;
+          end
+        end
+        if (!found) begin
+          fail($sformatf("no verdict for the descriptor planned in %0d", marked[n]));
+          continue;
+        end
+        $display("case %0d: seed 0x%08h u %0d r %0d c %0d aprev %0d acur %0d ael %0d admit %0b", n,
+                 cases[n].seed, r.pred.u, r.pred.r, r.pred.c, r.pred.aprev, r.pred.acur,
+                 r.pred.ael, r.admit);
+        check(r.pred.u == cases[n].seed[15:0] && r.pred.c == 28'd100001 &&
+              r.pred.acur == 28'd100000, $sformatf(
+              "case %0d: u %0d c %0d acur %0d, not the planned sample", n, r.pred.u, r.pred.c,
+              r.pred.acur));
+        check(r.admit == cases[n].exp_admit &&
+              r.admit == rule_admit(r.pred, 17'h10000 - 17'(r.pred.u)),
+              $sformatf("case %0d: seed 0x%08h, verdict admit %0b, the rule gives %0b", n,
+                        cases[n].seed, r.admit, cases[n].exp_admit));
+        check(rule_admit(r.pred, 17'd65535), $sformatf("case %0d is dropped for u = 1 too", n));
+        if (cases[n].zero)
+          check(rule_admit(r.pred, 17'd0), $sformatf(
+                "case %0d would be dropped with a 16-bit factor too", n));
+      end
+    endtask
+  endclass
+
+  // One flow in every cycle. A descriptor of 1,004 bytes in the first cycle of every 1/256 of the
+  // window and of zero bytes in the others keeps C at 1,004 (f + 1), above Ael = 1,000 (f + 1)
+  // from AR = 2048000, weight 1 and no allowance, so the flow is always over, and from its second
+  // window on R = 257,024 against Aprev = 256,000 drops every descriptor for 262 of the 65,536
+  // samples, about 1/250.
+  class stim_drop_pairs extends lfsr_stim;
+    bit [63:0] flow;
+    int        left;
+    bit        started;
+
+    function new(brc_afd_env test_env);
+      super.new(test_env);
+    endfunction
+
+    virtual function bit plan(longint unsigned cycle, output bit [63:0] sig, output bit [2:0] cls,
+                              output bit [13:0] len);
+      longint unsigned step;
+      sig = flow;
+      cls = 3'd1;
+      len = '0;
+      if (left == 0 || (!started && env.win_count != 0)) return 0;
+      started = 1;
+      step = 64'd1 << (env.win_k - 8);
+      len = (env.win_count % step == 0) ? 14'd1004 : 14'd0;
+      left--;
+      return 1;
+    endfunction
+  endclass
+
+  class test_lfsr_drop_pairs extends brc_afd_test;
+    localparam bit [23:0] FIXED_AR = 24'd2048000;
+    localparam int DESCRIPTORS = 150_000;
+    localparam int FIRST_WINDOW = 16384;
+
+    function new();
+      super.new("lfsr_drop_pairs");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 300_000;
+    endfunction
+
+    virtual task body();
+      stim_drop_pairs stim;
+      int             drops;
+      int             over;
+      int             pairs     [5];
+      int             trials    [5];
+      real            rate;
+      real            rule_rate;
+      bit             dropped   [];
+
+      stim = new(env);
+      stim.flow = env.rng.next64();
+      stim.left = FIRST_WINDOW + DESCRIPTORS;
+      set_stim(stim);
+
+      wait_t0();
+      set_window(14);
+      write_expect(cls_reg(1, TB_CLS_ARMIN), 32'(FIXED_AR));
+      write_expect(cls_reg(1, TB_CLS_ARMAX), 32'(FIXED_AR));
+      write_expect(TB_WIN_ALLOW, 0);
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      while (env.gen == 0) tick();
+      stim.on = 1;
+      while (stim.results.size() < FIRST_WINDOW + DESCRIPTORS) tick();
+      expect_no_forced("lfsr_drop_pairs");
+
+      // the first window, with R of zero, is left out
+      dropped = new[DESCRIPTORS];
+      rule_rate = 0.0;
+      drops = 0;
+      over = 0;
+      foreach (pairs[j]) begin
+        pairs[j]  = 0;
+        trials[j] = 0;
+      end
+      foreach (stim.results[k]) begin
+        lfsr_result_t r;
+        r = stim.results[k];
+        if (r.pred.c != 28'(1004 * (int'(r.pred.frac) + 1)) || r.pred.shared) begin
+          fail($sformatf("descriptor %0d: c %0d at fraction %0d, the stimulus is out of step", k,
+                         r.pred.c, r.pred.frac));
+          break;
+        end
+        if (k < FIRST_WINDOW) continue;
+        dropped[k-FIRST_WINDOW] = !r.admit;
+        if (!r.admit) drops++;
+        if (r.pred.over) over++;
+        rule_rate += 1.0 - admit_chance(r.pred);
+      end
+      rate = real'(drops) / real'(DESCRIPTORS);
+      rule_rate = rule_rate / real'(DESCRIPTORS);
+      $display("%0d descriptors, %0d over, %0d drops, drop rate %.6f, rule %.6f", DESCRIPTORS,
+               over, drops, rate, rule_rate);
+      check(drops >= 300, $sformatf("only %0d drops", drops));
+      check(over == DESCRIPTORS, $sformatf("%0d of %0d descriptors over", over, DESCRIPTORS));
+
+      for (int j = 1; j <= 4; j++) begin
+        real conditional;
+        real sigma;
+        for (int k = 0; k + j < DESCRIPTORS; k++) begin
+          if (dropped[k]) begin
+            trials[j]++;
+            if (dropped[k+j]) pairs[j]++;
+          end
+        end
+        conditional = real'(pairs[j]) / real'(trials[j]);
+        sigma = $sqrt(rate * (1.0 - rate) / real'(trials[j]));
+        $display("j %0d: %0d drops followed by a drop in %0d, conditional rate %.6f, %.2f sigma", j,
+                 trials[j], pairs[j], conditional, (conditional - rate) / sigma);
+        check(conditional <= rate + 4.0 * sigma && conditional >= rate - 4.0 * sigma, $sformatf(
+              "a drop follows a drop %0d descriptors later at %.6f, against %.6f with sigma %.6f",
+              j, conditional, rate, sigma));
+      end
+    endtask
+  endclass
+
+  // X halves its rate inside a window while the averaged queue of class 2 is below QMIN, so its
+  // R stays above Aprev while its C stays within Ael; class 3 holds two flows at half their
+  // share, and class 5 sends one descriptor in the first window of the test only
+  class stim_held extends lfsr_stim;
+    bit [63:0] halving;
+    bit [63:0] light   [2];
+    bit [63:0] once;
+    int        first;
+
+    function new(brc_afd_env test_env);
+      super.new(test_env);
+    endfunction
+
+    virtual function bit plan(longint unsigned cycle, output bit [63:0] sig, output bit [2:0] cls,
+                              output bit [13:0] len);
+      int              window;
+      longint unsigned p;
+      longint unsigned period;
+      window = int'(env.boundaries.size()) - first;
+      p = env.win_count;
+      period = (window == 0) ? 19 : ((window == 1) ? 38 : 10);
+      len = 14'd1500;
+      if (p % period == 0) begin
+        sig = halving;
+        cls = 3'd2;
+        return 1;
+      end
+      if (window == 0 && p == 101) begin
+        sig = once;
+        cls = 3'd5;
+        len = 14'd100;
+        return 1;
+      end
+      cls = 3'd3;
+      sig = light[(p % 46 == 7) ? 0 : 1];
+      return p % 46 == 7 || p % 46 == 30;
+    endfunction
+  endclass
+
+  // TUPD_CFG = 8, increase shift 10, average shift 0 and ARMAX 0xffffff for classes 2, 3 and 5
+  class test_held_flag_rise extends brc_afd_test;
+    localparam int CLASSES[3] = '{2, 3, 5};
+
+    typedef struct {
+      int              window;
+      longint unsigned position;
+      bit [23:0]       ar[3];
+    } ar_read_t;
+
+    function new();
+      super.new("held_flag_rise");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 150_000;
+    endfunction
+
+    task read_ars(int first, ref ar_read_t reads[$]);
+      ar_read_t  a;
+      bit [31:0] data;
+      a.window = int'(env.boundaries.size()) - first;
+      a.position = env.win_count;
+      foreach (CLASSES[i]) begin
+        read_reg(TB_AR_STATUS + 12'(4 * CLASSES[i]), data);
+        a.ar[i] = data[23:0];
+      end
+      reads.push_back(a);
+    endtask
+
+    virtual task body();
+      stim_held        stim;
+      ar_read_t        reads        [$];
+      int              first;
+      int              rising;
+      int              halved_over;
+      int              halved_drops;
+      int              doubled_held;
+      bit       [23:0] settled      [3];
+      bit       [23:0] last         [3];
+
+      stim = new(env);
+      stim.halving = env.rng.next64();
+      stim.light[0] = env.rng.next64();
+      stim.light[1] = env.rng.next64();
+      stim.once = env.rng.next64();
+      set_stim(stim);
+
+      wait_t0();
+      set_window(14);
+      write_expect(TB_TUPD_CFG, 8);
+      foreach (CLASSES[i]) begin
+        write_expect(cls_reg(CLASSES[i], TB_CLS_ARMAX), 32'h00ff_ffff);
+        write_expect(cls_reg(CLASSES[i], TB_CLS_CTRL), 32'h0000_004a);
+        env.q_force[CLASSES[i]] = 1;
+        env.q_force_value[CLASSES[i]] = 24'h0;
+      end
+      env.q_force_value[2] = 24'h00_8000;
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      while (env.gen == 0) tick();
+      first = int'(env.boundaries.size());
+      stim.first = first;
+      stim.on = 1;
+
+      // window 0 of the test: class 2 between the thresholds
+      while (int'(env.boundaries.size()) == first) begin
+        read_ars(first, reads);
+        wait_cycles(400);
+      end
+
+      // window 1: X halved, class 2 below QMIN from position 1,024
+      while (env.win_count < 1024) tick();
+      env.q_force_value[2] = 24'h0;
+      while (env.win_count < 16000) begin
+        read_ars(first, reads);
+        wait_cycles(300);
+      end
+      wait_window(64'(first + 2));
+
+      // window 2: X doubled, with AR_STATUS read back to back over its first steps
+      while (env.win_count < 600) read_ars(first, reads);
+      while (env.win_count < 16000) begin
+        read_ars(first, reads);
+        wait_cycles(300);
+      end
+      stim.on = 0;
+
+      // AR of classes 3 and 5 from position 200 of window 0 to the end of window 1, and of class 2
+      // from position 1,200 of window 1, with no flow held and traffic seen
+      foreach (settled[i]) settled[i] = 0;
+      rising = 0;
+      foreach (reads[n]) begin
+        for (int i = 0; i < 3; i++) begin
+          bit counts;
+          counts = (i == 0) ? (reads[n].window == 1 && reads[n].position >= 1200) :
+              ((reads[n].window == 0 && reads[n].position >= 200) || reads[n].window == 1 ||
+               (i == 1 && reads[n].window == 2));
+          if (!counts) continue;
+          if (settled[i] == 0) settled[i] = reads[n].ar[i];
+          check(reads[n].ar[i] == settled[i], $sformatf(
+                "AR of class %0d 0x%06h in window %0d at %0d, 0x%06h before, with no flow held",
+                CLASSES[i], reads[n].ar[i], reads[n].window, reads[n].position, settled[i]));
+        end
+        if (reads[n].window == 2 && n > 0 && reads[n].ar[0] > reads[n-1].ar[0]) rising++;
+        if (reads[n].window == 2) last = reads[n].ar;
+      end
+      foreach (settled[i]) check(settled[i] != 0, $sformatf("no AR of class %0d read", CLASSES[i]));
+      check(rising > 0 && last[0] > settled[0], $sformatf(
+            "AR of class 2 did not rise with X held: 0x%06h after 0x%06h", last[0], settled[0]));
+      check(last[2] > settled[2], $sformatf(
+            "AR of class 5 did not rise after a window without traffic: 0x%06h after 0x%06h",
+            last[2], settled[2]));
+
+      // the case really occurred: X above Aprev but within Ael all through the halved window
+      halved_over = 0;
+      halved_drops = 0;
+      doubled_held = 0;
+      foreach (stim.results[k]) begin
+        lfsr_result_t r;
+        int           window;
+        r = stim.results[k];
+        if (r.sig != stim.halving) continue;
+        window = stim.window_of(r.pred.accept_cycle) - first;
+        if (window == 1 && r.pred.r > r.pred.aprev && r.pred.r <= 2 * r.pred.aprev &&
+            !r.pred.hold)
+          halved_over++;
+        if (window == 1 && !r.admit) halved_drops++;
+        if (window == 2 && r.pred.hold) doubled_held++;
+      end
+      $display("halved window: %0d descriptors of X above Aprev and not held, %0d dropped",
+               halved_over, halved_drops);
+      $display("doubled window: %0d held; AR of class 2 0x%06h to 0x%06h in %0d rises seen",
+               doubled_held, settled[0], last[0], rising);
+      $display("AR of class 3 0x%06h; class 5 0x%06h, then 0x%06h after a window without traffic",
+               settled[1], settled[2], last[2]);
+      check(halved_over > 400 && halved_drops == 0, $sformatf(
+            "halved window: %0d descriptors above Aprev and not held, %0d dropped", halved_over,
+            halved_drops));
+      check(doubled_held > 0, "X never held in the doubled window");
+    endtask
+  endclass
+
+  // WIN_ALLOW through two commits. Class 1 runs at AR = 2048000, so Acur = Aprev = 256,000 and
+  // Ael = 1,000 (f + 1) + ALLOW. A new flow sends 512,000 bytes, twice Aprev, in the window that
+  // ends at the swap, then 300 bytes in every cycle from b-8 to b+8, so after the swap drop_r
+  // applies exactly while C is above Ael, which ALLOW decides.
+  class test_win_allow_commit extends brc_afd_test;
+    localparam bit [23:0] FIXED_AR = 24'd2048000;
+    localparam longint unsigned WINDOW = 16384;
+
+    function new();
+      super.new("win_allow_commit");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 160_000;
+    endfunction
+
+    task swap_and_check(lfsr_stim_at stim, bit [13:0] allow_before, bit [13:0] allow_after);
+      bit              [63:0] flow;
+      longint unsigned        b;
+      int                     ids  [$];
+      int                     from;
+      int                     seen [3] = '{0, 0, 0};
+      bit                     err;
+      bit              [31:0] data;
+
+      write_expect(TB_WIN_ALLOW, 32'(allow_after));
+      read_expect(TB_WIN_ALLOW, 32'(allow_after));
+      flow = env.rng.next64();
+      b = env.next_boundary();
+      if (b + 1000 < env.tcycle + WINDOW + 100) b += WINDOW;
+      for (int i = 0; i < 50; i++) stim.add(b + 1 - WINDOW + 1000 + 20 * i, flow, 3'd1, 14'd10186);
+      for (longint unsigned t = b - 8; t <= b + 8; t++) stim.add(t, flow, 3'd1, 14'd300);
+
+      // the commit is requested inside the window that ends at b
+      while (env.tcycle < b + 1 - WINDOW + 2500) tick();
+      write_expect(TB_COMMIT, 1);
+      write_expect(TB_WIN_ALLOW, 32'd1234, 1);
+      read_expect(TB_WIN_ALLOW, 32'(allow_after));
+      read_expect(TB_STATUS, 32'h2, 32'h2);
+
+      // the shadow reads the old active bank from b+1 until its refill at the end of b+13; the
+      // seed write gives u = 0 to the descriptor of b+4
+      while (env.tcycle + 10 < b) tick();
+      ids.push_back(env.apb_post(0, TB_WIN_ALLOW, 0, 4'hf, longint'(b) - 6));
+      ids.push_back(env.apb_post(0, TB_WIN_ALLOW, 0));
+      void'(env.apb_post(1, TB_LFSR_SEED, 32'h0001_0000, 4'hf, longint'(b) + 2));
+      for (int i = 0; i < 6; i++) ids.push_back(env.apb_post(0, TB_WIN_ALLOW, 0));
+      foreach (ids[i]) begin
+        longint unsigned e;
+        bit [13:0]       exp;
+        int              phase;
+        apb_wait(ids[i], err, data);
+        e = env.apb_rsp[ids[i]].complete_cycle - 1;
+        phase = (e <= b) ? 0 : ((e <= b + 13) ? 1 : 2);
+        exp = (phase == 1) ? allow_before : allow_after;
+        seen[phase]++;
+        check(!err && data == 32'(exp), $sformatf(
+              "WIN_ALLOW read in %0d (boundary %0d): 0x%08h, expected %0d", e, b, data, exp));
+      end
+      check(seen[0] > 0 && seen[1] > 0 && seen[2] > 0, $sformatf(
+            "WIN_ALLOW reads around the swap: %0d before, %0d until the refill, %0d after",
+            seen[0], seen[1], seen[2]));
+      wait_cycles(40);
+
+      // Ael of each descriptor from its own window fraction and the ALLOW of its bank, and its
+      // verdict from the rule with its sample
+      from = 0;
+      foreach (stim.results[k]) if (stim.results[k].sig == flow) begin
+        lfsr_result_t    r;
+        longint unsigned t;
+        longint unsigned start;
+        bit [13:0]       allow;
+        longint unsigned ael;
+        bit              exp_admit;
+        r = stim.results[k];
+        t = r.pred.accept_cycle;
+        start = (t <= b) ? b + 1 - WINDOW : b + 1;
+        allow = (t <= b) ? allow_before : allow_after;
+        ael = 1000 * (((t - start) >> 6) + 1) + 64'(allow);
+        exp_admit = rule_admit(r.pred, 17'h10000 - 17'(r.pred.u));
+        from++;
+        check(r.pred.gen == 8'(env.gen - ((t <= b) ? 1 : 0)) && 64'(r.pred.ael) == ael &&
+              r.pred.acur == 28'd256000 && r.admit == exp_admit, $sformatf(
+              "descriptor in %0d (boundary %0d): gen %0d ael %0d admit %0b, expected ael %0d admit %0b",
+              t, b, r.pred.gen, r.pred.ael, r.admit, ael, exp_admit));
+        if (t > b && t <= b + 8)
+          check(r.pred.over == (allow_after == 0 && t >= b + 4), $sformatf(
+                "descriptor in b+%0d: over %0b with ALLOW %0d", t - b, r.pred.over, allow_after));
+        if (t == b + 4)
+          check(r.pred.u == 0 && r.admit == (allow_after != 0), $sformatf(
+                "descriptor in b+4 with u %0d admit %0b under ALLOW %0d", r.pred.u, r.admit,
+                allow_after));
+      end
+      check(from == 67, $sformatf("%0d verdicts of the flow around boundary %0d", from, b));
+    endtask
+
+    virtual task body();
+      lfsr_stim_at stim;
+      stim = new(env);
+      set_stim(stim);
+
+      wait_t0();
+      read_expect(TB_WIN_ALLOW, 32'(TB_WIN_ALLOW_RESET));
+      write_expect(TB_WIN_ALLOW, 32'hffff_ffff);
+      read_expect(TB_WIN_ALLOW, 32'h3fff);
+      write_expect(TB_WIN_ALLOW, 32'(TB_WIN_ALLOW_RESET));
+
+      // LFSR_SEED refuses zero in bits 30 to 0 and reads bit 31 as zero
+      write_expect(TB_LFSR_SEED, 32'h8000_0000, 1);
+      write_expect(TB_LFSR_SEED, 32'h0000_0000, 1);
+      read_expect(TB_LFSR_SEED, 32'h0000_ace1);
+      write_expect(TB_LFSR_SEED, 32'hffff_ffff);
+      read_expect(TB_LFSR_SEED, 32'h7fff_ffff);
+      write_expect(TB_LFSR_SEED, 32'h8000_ace1);
+      read_expect(TB_LFSR_SEED, 32'h0000_ace1);
+
+      set_window(14);
+      write_expect(cls_reg(1, TB_CLS_ARMIN), 32'(FIXED_AR));
+      write_expect(cls_reg(1, TB_CLS_ARMAX), 32'(FIXED_AR));
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      while (env.gen == 0) tick();
+      wait_cycles(TB_LATENCY + 2);
+
+      swap_and_check(stim, TB_WIN_ALLOW_RESET, 14'd0);
+      swap_and_check(stim, 14'd0, TB_WIN_ALLOW_RESET);
+    endtask
+  endclass
+
+  function automatic brc_afd_test create_test(string name);
+    test_lfsr_rotation    t_rotation;
+    test_lfsr_zero_sample t_zero;
+    test_lfsr_drop_pairs  t_pairs;
+    test_held_flag_rise   t_held;
+    test_win_allow_commit t_allow;
+    case (name)
+      "lfsr_rotation": begin
+        t_rotation = new();
+        return t_rotation;
+      end
+      "lfsr_zero_sample": begin
+        t_zero = new();
+        return t_zero;
+      end
+      "lfsr_drop_pairs": begin
+        t_pairs = new();
+        return t_pairs;
+      end
+      "held_flag_rise": begin
+        t_held = new();
+        return t_held;
+      end
+      "win_allow_commit": begin
+        t_allow = new();
+        return t_allow;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
