@@ -21,10 +21,11 @@ specification makes observable:
 * both configuration banks, the commit and its refill at b+13, and the static
   registers;
 * the window counter, the epoch and the window shifts kc and kp;
-* the queue average, step flag and AR of every class, the update counter
-  and the depth register of the shared fair-share datapath;
-* the LFSR, advanced 16 steps per accepted descriptor and reloaded by a seed
-  write;
+* the queue average, step flag, held flag, the two seen bits and AR of every
+  class, the update counter and the depth register of the shared fair-share
+  datapath;
+* the 31-bit LFSR, advanced 16 steps per accepted descriptor and reloaded by
+  a seed write;
 * the flow table of 4,096 sets of four ways with the keyed Feistel hash, the
   per-class shared entries and the eight flush marks;
 * the waiting table command and flush marker, their slot rules and forced
@@ -60,10 +61,14 @@ The fair share is modelled as one datapath that visits class (t - T0) mod 8
 in cycle t. The visited class's average takes the depth that ``q_depth``
 carried in the cycle before, every class has its step flag, and after the
 step of the visited class every AR is clamped to the limits of the bank that
-is active in the next cycle.
+is active in the next cycle. The held flag and the seen bit of a class are set
+at the end of cycle t+12 from the descriptor accepted in t, after the step of
+that cycle has read and cleared the held flag, and the seen bits move on at
+the end of every boundary cycle after that set.
 
 For each accepted descriptor the model queues a prediction that holds admit,
-shared, flow index, class and generation, and also R, C, Aprev and Acur. For
+shared, flow index, class and generation, and also R, C, Aprev, Acur, Ael,
+the over and hold bits, the sample u and the window fraction f. For
 each APB access it gives the read data, a mask of the bits that the
 specification fixes, and ``pslverr``. The mask covers every bit except the
 ``CMD_RES_*`` registers after a failed command, which the specification
@@ -84,7 +89,14 @@ depth that is above ``QMAX`` in one cycle only, a commit whose cycle is also
 an update cycle, a commit three cycles after an update cycle (classes that
 step before it, in it with the old bank's shifts and the new bank's limits,
 and after it with the new bank's shifts), and a class that is visited in
-every update cycle at ``TUPD_CFG`` = 8. Its read cases report an entry that
+every update cycle at ``TUPD_CFG`` = 8. Its held and seen cases rise below
+``QMIN`` only with a held flow or after a whole window without traffic, and
+place the held flag at the end of t+12 exactly: a flag set in a step cycle
+counts only for the next step, and a flag survives a commit and is cleared by
+reset. Its LFSR and drop-rule values were computed outside the model from the
+specification's step and rule, including u = 0 one byte above Acur, R at and
+one byte above 2 Aprev, the allowance cap of Acur / 8 and a zero weight,
+which is over without a hold bit. Its read cases report an entry that
 is flushed and then invalidated by the flush sweep, a pinned entry of the
 same set whose mark the sweep rewrites, an entry that is stale and then
 invalidated by the scrub, a pinned entry rolled over by the scrub and then
@@ -183,7 +195,8 @@ Running the tests
 runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt`` and
 ``dv/tests/cov_tests.txt``. Each line names a test, the epoch width
 of the build and a seed, optionally followed by plusargs. The three lists
-hold 72, 26 and 9 runs. Every run starts
+hold 82, 26 and 9 runs. ``make test-unit`` also runs
+``scripts/lfsr_check.py`` (see `LFSR and fair-share tests`_). Every run starts
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
 and writes its log and any experiment files into ``build/runs``. A test
 passes when it prints ``TEST name PASSED`` and exits with status zero.
@@ -354,6 +367,105 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
      - see `Experiments`_
      - fairness targets, see `Experiments`_
 
+LFSR and fair-share tests
+-------------------------
+
+The tests in ``dv/tests/brc_afd_lfsr_tests_pkg.sv`` keep the model's record of
+every descriptor they send and work out their own figures from the drop rule
+of the interface specification. The chance that a descriptor is admitted is
+the share of the 65,536 samples u for which the rule admits it with the
+counts the model recorded, and the expected admitted bytes of a flow are the
+sum of its lengths times those chances.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Test
+     - Drives
+     - Pass criterion beyond the scoreboard
+   * - ``lfsr_rotation``
+     - N equal flows of class 0 in a fixed rotation (``+ROTATION`` of 5, 15
+       and 17), one descriptor per cycle, 12,000 descriptors of 100 N bytes
+       per flow, at AR fixed at 6,553,600 by ``ARMIN`` = ``ARMAX``, so that
+       every flow offers twice its allotment
+     - every flow within three standard deviations of its expected admitted
+       bytes, and that deviation under 1% of them (about 1/sqrt(12,000) =
+       0.91%)
+   * - ``lfsr_zero_sample``
+     - class 3 at Acur = 100,000 bytes, ten descriptors of 10,000 bytes and one
+       of 1 byte in each of four windows, with ``LFSR_SEED`` written so that
+       the last gets u = 0 (twice 0x00010000, once 0x7FFF0000) or u = 0xFFFF
+     - u = 0 dropped and u = 0xFFFF admitted, where no other sample drops and
+       a 16-bit factor 2^16 - u would admit
+   * - ``lfsr_drop_pairs``
+     - one flow of class 1 in every cycle, always over its elapsed allotment,
+       at R = 257,024 against Aprev = 256,000 with ``WIN_ALLOW`` = 0, so that
+       every descriptor is dropped for 262 of the 65,536 samples; 150,000
+       descriptors after its first window
+     - at least 300 drops, and for j = 1 to 4 the rate at which a drop
+       follows a drop j descriptors later within four standard deviations of
+       the drop rate
+   * - ``held_flag_rise``
+     - ``TUPD_CFG`` = 8 and increase shift 10. A class-2 flow at 1.21 times
+       its share with the queue between ``QMIN`` and ``QMAX``, then at 0.61
+       times with the queue below ``QMIN`` from position 1,024, then at 2.3
+       times. Two class-3 flows at half their share and one class-5
+       descriptor in the first window, both classes below ``QMIN``.
+       ``AR_STATUS`` read every 300 to 400 cycles and back to back over the
+       first 600 cycles of the third window
+     - AR of class 2 constant from position 1,200 of the halved window, in
+       which at least 400 descriptors of the flow have R above Aprev and at
+       most 2 Aprev, none has its hold bit and none is dropped, and rising in
+       the third window; AR of class 3 constant; AR of class 5 constant until
+       the end of the second window and higher in the third
+   * - ``win_allow_commit``
+     - ``WIN_ALLOW`` and ``LFSR_SEED`` field checks; two commits of
+       ``WIN_ALLOW`` (3,000 to 0 and back) at AR fixed at 2,048,000 for class
+       1, each with a new flow that sends 512,000 bytes (2 Aprev) in the
+       window before the swap and 300 bytes in every cycle from b-8 to b+8,
+       u = 0 for the descriptor of b+4, a ``WIN_ALLOW`` write while the
+       commit is pending, and ``WIN_ALLOW`` read back to back from b-5 to
+       b+21
+     - ``LFSR_SEED`` of 0x80000000 and 0 refused and bit 31 read as zero; the
+       pending write refused; reads returning the written value up to b, the
+       old active value from b+1 to b+13 and the new one after; every Ael
+       equal to 1,000 (f + 1) plus the ``WIN_ALLOW`` of its own bank, every
+       verdict equal to the rule with its sample, and the descriptor of b+4
+       dropped under 0 and admitted under 3,000
+
+``scripts/lfsr_check.py`` takes the LFSR step from the interface
+specification. It derives the characteristic polynomial from the stepped
+sequence with the Berlekamp-Massey algorithm, requires it to equal the stated
+polynomial and to be irreducible of degree 31 (Rabin's test), and checks that
+the 16-step leap matrix raised to the power 2^31 - 1 is the identity while
+the leap itself is not, so the period is 2^31 - 1. For j from 1 to 4 it
+requires the sixteen linear functions that give u[15:8] of one sample and of
+the j-th sample after it to have GF(2) rank 16. It also requires the step with
+feedback s[30] ^ s[27] (taps x^31 + x^28 + 1, characteristic polynomial
+x^31 + x^3 + 1) to fail that test, which it does with rank 12 at j = 2. Any
+failure gives a nonzero exit status.
+
+``lfsr_rotation`` was also run once on commit 3e65a18, whose LFSR of 16 bits
+has period 65,535 = 3 x 5 x 17 x 257 and whose drop rule had neither the
+elapsed allotment nor the gate of drop_r, with the test's expected admission
+worked from that rule. The table gives the range of admitted over expected
+bytes across the positions of the rotation and the largest deviation in
+standard deviations, for that run and for the 31-bit LFSR.
+
+======== ====================== ============ ====== ====================== ============ ======
+Rotation 16-bit LFSR            Largest      Result 31-bit LFSR            Largest      Result
+======== ====================== ============ ====== ====================== ============ ======
+5        0.9928 to 1.0120       1.71         pass   1.0003 to 1.0120       1.72         pass
+15       0.9816 to 1.0335       4.01 (13)    fail   0.9855 to 1.0136       1.75         pass
+17       0.9935 to 1.0574       6.80 (3)     fail   0.9853 to 1.0153       1.82         pass
+======== ====================== ============ ====== ====================== ============ ======
+
+The position of a failing deviation is given in parentheses. With the 31-bit
+LFSR, ``lfsr_drop_pairs`` counts 549 drops in 150,000 descriptors (a rate of
+0.00366 against 0.00400 from the rule) and 0, 0, 3 and 4 drops one to four
+descriptors after a drop, all within two standard deviations.
+
 Design-review and coverage tests
 --------------------------------
 
@@ -478,7 +590,10 @@ The experiments reproduce section 3.3 of "A Buffer Management Mechanism for
 Achieving Approximately Fair Bandwidth Allocation in High-Speed Networks",
 scaled to the 200 Gb/s drain of the egress queue model. They are in
 ``dv/tb/brc_afd_traffic_pkg.sv`` with the traffic sources, and run in CI from
-the same test list as the functional tests, under the same scoreboard.
+the same test list as the functional tests, under the same scoreboard. The
+deciding runs of ``exp_weighted_paper`` and ``exp_weighted_halving_commit``
+take about three minutes each and run from ``dv/tests/experiments.txt`` with
+``make experiments``, outside CI.
 
 Sources
 ~~~~~~~
@@ -559,14 +674,223 @@ default source, which halves its window once per loss event and adds one
 segment per round trip. With the queue between ``QMIN`` and ``QMAX`` its
 round trip is about 3,000 to 6,000 cycles, so the weight-5 flow (about 65
 segments in flight) climbs back from a halving in about nine windows and the
-weight-1 flow in about two. Every flow therefore goes through several cycles
-of halving and recovery in the 60 windows.
+weight-1 flow in about two. Every flow therefore goes through many cycles of
+halving and recovery in its run.
 
 Each weighted AIMD source starts with its weighted share, because from an
 equal start the weight-5 flow would need about 200 windows of additive
 increase to reach its share. The starting windows leave out the queue, so the
 queue fills from empty, and AR stays at ``ARMAX`` until the average depth
-reaches ``QMAX``, in window 30 on seed 1. The measured windows are 51 to 60.
+reaches ``QMAX``, in window 30 on seed 1. The measured windows of
+``exp_weighted_aimd`` are 51 to 60.
+
+Weighted experiment settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The weighted target is decided by the four experiments below, with halving
+sources at the paper's proportions, at a data-center round trip and across a
+commit to T_w = 2^20, and with constant-rate flows at the line rate. Their
+settings were fixed before their first run and are not changed after a
+result. Registers not named in the table keep the values of `Settings`_. The
+five flows are pinned with profiles 1 to 5 of weights 1 to 5, all in class
+0, and every floor is zero. C is the drain rate of 3125/48 bytes per cycle,
+so one window of 2^14 cycles carries 1,066,667 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Setting
+     - ``exp_weighted_paper``
+     - ``exp_weighted_halving``
+     - ``exp_weighted_halving_commit``
+     - ``exp_weighted_line``
+   * - Packets
+     - 1,500 bytes
+     - 1,500 bytes
+     - 1,500 bytes
+     - 1,500 bytes
+   * - Sources
+     - halving source, one segment per round trip, window halved once per
+       loss event
+     - as ``exp_weighted_paper``
+     - as ``exp_weighted_paper``
+     - constant rate at C each, from a random phase
+   * - Starting window of flow i
+     - i/15 of C times the reaction delay plus ``QMAX``, 123 i segments
+     - i/15 of C times the reaction delay, 6 i segments
+     - as ``exp_weighted_halving``
+     - none
+   * - Reaction delay
+     - 8,192 cycles
+     - 2,048 cycles
+     - 2,048 cycles
+     - none
+   * - Round trip assumed
+     - 16,384 cycles
+     - 3,000 to 6,000 cycles
+     - 3,000 to 6,000 cycles
+     - none
+   * - T_w (``WIN_CFG.K``)
+     - 2^14
+     - 2^14
+     - 2^14 for 40 windows, then 2^20 from a commit at the end of window 40
+     - 2^14
+   * - ``TUPD_CFG``
+     - 1,024
+     - 1,024
+     - 1,024
+     - 1,024
+   * - ``INC_SH``, ``DEC_SH``, ``AVG_SH``
+     - 5, 4, 5
+     - 5, 4, 5
+     - 5, 4, 5
+     - 5, 4, 5
+   * - ``QMIN``
+     - 139,810 (0x022222)
+     - 65,536
+     - 65,536
+     - 65,536
+   * - ``QMAX``
+     - 2,236,962 (0x222222)
+     - 262,144
+     - 262,144
+     - 262,144
+   * - ``ARMIN``, ``ARMAX``
+     - 0x0208D5, 0x823555
+     - 0x0208D5, 0x823555
+     - 0x0208D5, 0x823555
+     - 0x0208D5, 0x823555
+   * - ``WIN_ALLOW``
+     - 3,000 (reset value)
+     - 3,000 (reset value)
+     - 3,000 (reset value)
+     - 3,000 (reset value)
+   * - Seeds
+     - 1, 2, 3
+     - 1, 2, 3
+     - 1, 2, 3
+     - 1, 2, 3, 32
+   * - Run
+     - 600 windows
+     - 260 windows
+     - 40 windows of 2^14, then 8 windows of 2^20
+     - 220 windows
+   * - Warm-up
+     - windows 1 to 100
+     - windows 1 to 40
+     - the 40 windows of 2^14 and windows 1 to 7 after the commit
+     - windows 1 to 20
+   * - Measured span
+     - windows 101 to 600
+     - windows 41 to 260
+     - window 8 after the commit (2^20 cycles)
+     - windows 21 to 220
+   * - Loss events of the weight-5 flow needed in the span
+     - 3
+     - 10
+     - 3
+     - none
+   * - Figure reported beside
+     - windows 591 to 600
+     - windows 251 to 260
+     - each of windows 1 to 8 after the commit, and the eight together
+     - windows 211 to 220
+   * - Deciding run
+     - ``make experiments``
+     - ``make test``
+     - ``make experiments``
+     - ``make test``
+
+The target is met when, on every seed, every flow is within 5% of its
+weighted share over the measured span. A run whose span holds fewer loss
+events of the weight-5 source than the table gives cannot decide the target
+and fails, because the span was sized for that many halving cycles. The test
+also prints the figure of the last ten windows and the standard deviation of
+the weight-1 flow's throughput over the span, estimated from ten equal
+batches of the span. Neither decides.
+
+``exp_weighted_paper`` keeps the proportions of the third experiment of "A
+Buffer Management Mechanism for Achieving Approximately Fair Bandwidth
+Allocation in High-Speed Networks" (section 3.3.3) with the settings of its
+section 3.1: a 10 Mb/s link, T_w of 50 ms, q_max of 128 KB equal to the
+buffer, q_min of 8 KB, AR_max equal to the link rate, five TCP flows of
+weights 1 to 5 and runs of 30 s. A window holds 62,500 bytes there and
+1,066,667 bytes here, so ``QMAX`` is 2.097 windows of bytes, ``QMIN`` 0.131
+windows, and 30 s is 600 windows. The paper gives no link delays. Its V-WFQ
+queue in that experiment swings between 0 and 60 KB, which is 0 to 49 ms of
+queueing at 10 Mb/s, half a window on average. The reaction delay, which
+stands for the propagation part of the round trip, is set to that mean,
+half a window, so the round trip is about one window and the 600 windows are
+also about 600 round trips. The halving source stands for TCP Reno in
+congestion avoidance. It has no slow start, so each flow starts with its
+weighted share of the link rate times the reaction delay plus ``QMAX``, and
+the queue reaches ``QMAX`` within the first round trips, as it would under
+slow start. The egress queue model has no buffer limit, so the tail drop of
+the 128 KB buffer is not reproduced. The paper's minimum guaranteed rate of
+625 kb/s is left out, because it is 0.94 of the weight-1 share and would hold
+the weight-1 flow within 6% of its share by itself. The paper's 1,000-byte
+segments give 62.5 segments per window against 711 here, so every sawtooth
+below is about eleven times longer in windows than in the paper.
+
+``exp_weighted_halving`` and ``exp_weighted_halving_commit`` keep the
+data-center round trip of the earlier ``exp_weighted_halving``, the 2,048-cycle
+reaction delay and the controller settings of `Settings`_. The commit of
+``exp_weighted_halving_commit`` is requested about 4,000 cycles into window
+40, is carried out at its end and changes ``WIN_CFG.K`` only.
+
+Measured span
+^^^^^^^^^^^^^
+
+The span of each experiment puts three standard deviations of the weight-1
+flow's admitted bytes inside the 5% tolerance and, with halving sources,
+holds the number of halving cycles of the weight-5 flow that the table gives.
+
+A constant-rate flow at the line rate offers n = 2^14 x C / 1,500 = 711.1
+packets per window, and flow i keeps each with probability p_i = i/15. Its
+admitted packets are binomial, with a standard deviation of
+sqrt((1 - p_i) / (n p_i)) of their mean per window, 14.0% for the weight-1
+flow and 9.6% for the weight-2 flow, and 14.0% / sqrt(S) over S windows
+(4.4% over ten). Three standard deviations are within 5% from S = 71
+windows. The earlier design left all five flows 1.7% below their shares on
+average over ten windows (see `Causes of the weighted misses`_), and that
+level adds to the spread. ``exp_weighted_line`` therefore measures 200
+windows, where three standard deviations are 3.0% and 2.0% of the tolerance
+is left for the level.
+
+A halving source at its allotment follows a sawtooth. Its window rises by
+one segment per round trip from half its peak to the peak, is cut at a loss
+and rises again, so its rate averages 0.75 of the peak, and the peak window
+of flow i is W_i = (i/15) (C / 0.75) RTT / 1,500 segments. One cycle lasts
+P_i = (W_i / 2) RTT, which grows with the square of the round trip. Over a
+span S much longer than P from a random phase, the bytes above or below the
+mean collected in a part cycle at each end of the span are
+(A P / 4)(u^2 - u) at phase u, with variance (A P)^2 / 2,880 for a peak rate
+A. Against the 0.75 A S bytes of the span, the standard deviation of the
+mean is P / (28.5 S) for both ends together.
+
+* ``exp_weighted_paper``, RTT = 16,384 cycles: W_1 = 63.2 segments, P_1 =
+  31.6 windows and P_5 = 158 windows. The span of 500 windows holds 3.2
+  weight-5 cycles, and the standard deviation of its mean is 0.22% for the
+  weight-1 flow and 1.1% for the weight-5 flow (3.3% at three). The run
+  length of 600 windows is the paper's, so no longer span is possible. A
+  round trip of 1.3 windows would already leave only 1.9 weight-5 cycles in
+  the span, and the run would then fail as unable to decide.
+* ``exp_weighted_halving``, at the long end RTT = 6,000 cycles: W_1 = 23.1
+  segments, P_1 = 4.2 windows and P_5 = 21.2 windows. Ten weight-5 cycles take
+  212 windows, and the span is 220 windows, where the standard deviation of
+  the mean is 0.07% for the weight-1 flow and 0.34% for the weight-5 flow.
+* ``exp_weighted_halving_commit``, RTT = 6,000 cycles: the eighth window
+  after the commit is 64 windows of 2^14 long and holds 3.0 weight-5 cycles.
+  The standard deviation of its mean is 0.23% for the weight-1 flow and
+  1.2% for the weight-5 flow (3.5% at three).
+
+The sawtooth leaves out the spread of the peak from one cycle to the next,
+which averages over the 15 to 52 weight-1 cycles of these spans. The runs of
+the earlier design give no usable figure for it, because their allotments
+did not bind (see `Causes of the weighted misses`_), and the spread of their
+ten-window means, 20% to 40% for the weight-1 flow, came from that. The
+batch estimate that every run prints shows whether a span fell short.
 
 Definitions
 ~~~~~~~~~~~
@@ -616,15 +940,26 @@ Experiment list
      - every flow within 5% of its weighted share
    * - ``exp_weighted_line``
      - as ``exp_weighted``, with every flow at the line rate in 1,500-byte
-       packets
-     - every flow within 5% of its weighted share
+       packets, 220 windows, seeds 1 to 3 and 32
+     - every flow within 5% of its weighted share over windows 21 to 220
    * - ``exp_weighted_aimd``
      - five AIMD flows pinned with profiles 1 to 5 of weights 1 to 5, 60
        windows, seeds 1 to 3
      - every flow within 5% of its weighted share
    * - ``exp_weighted_halving``
-     - as ``exp_weighted_aimd``, with the halving source, seeds 1 to 3
-     - every flow within 5% of its weighted share
+     - as ``exp_weighted_aimd``, with the halving source, 260 windows, seeds
+       1 to 3
+     - every flow within 5% of its weighted share over windows 41 to 260
+   * - ``exp_weighted_paper``
+     - the halving flows at the proportions of the paper's third
+       experiment, 600 windows, seeds 1 to 3, run by ``make experiments``
+     - every flow within 5% of its weighted share over windows 101 to 600
+   * - ``exp_weighted_halving_commit``
+     - the traffic of ``exp_weighted_halving``; after 40 windows a commit
+       sets T_w to 2^20; then 8 windows of 2^20, seeds 1 to 3, run by
+       ``make experiments``
+     - every flow within 5% of its weighted share over the eighth window
+       after the commit
    * - ``exp_commit``
      - the traffic of ``exp_sixteen`` with flows pinned to profile 1 (flows
        1 to 8) and profile 2 (flows 9 to 16), both of weight 1; after 14
@@ -655,7 +990,9 @@ The weighted AIMD experiments print a table of every window with AR over the
 share of weight 1 and each flow's throughput over its share, and the number
 of cuts and the window range of every source. Each test writes its own
 figures into the JSON file, and ``scripts/fairness.py`` fails when the figures
-it recomputes differ from them by more than 10^-6. A run of a test in
+it recomputes differ from them by more than 10^-6. For the experiments with a
+measured span these are the deviation over the span, the deviation of the
+figure beside it and the batch standard deviation. A run of a test in
 ``dv/tests/known_failures.txt`` is reported as ``KNOWN`` by
 ``scripts/run_tests.py`` and does not fail ``make test`` only when every error
 it logs is a missed fairness or weighted-share target, the error count of its
@@ -663,6 +1000,50 @@ summary line agrees, and the simulator reports nothing else. Any other error
 of such a run, an assertion, a crash or a time-out fails it as in every other
 test. ``scripts/fairness.py`` reports the same runs as ``KNOWN``. A
 disagreement with the testbench always fails.
+
+Traces
+~~~~~~
+
+An experiment run with ``+TRACE=file`` writes a per-window trace of its class
+and of each of its flows to that file, one CSV row per window and flow. The
+block's internal values are read from the reference model, which predicts
+them bit-exactly, and the trace does not change the stimulus. The trace
+checks that each flow's count equals the bytes of its verdicts in each
+window. ``scripts/weighted_trace.py`` prints the figures used below from one
+or more traces, over a chosen range of windows.
+
+==================================== ==========================================
+Columns                              Content
+==================================== ==========================================
+``window``, ``start``, ``length``    window number from 1, first cycle, cycles
+``ar``, ``ar_min``, ``ar_max``,      AR of the class at the end of the window,
+``ar_mean``                          its extremes and mean, in bytes per 2^14
+                                     cycles (the allotment of weight 1)
+``ar_rises``, ``ar_falls``           cycles in which AR rose or fell
+``avg_min``, ``avg_mean``,           averaged depth in bytes
+``avg_max``
+``below_qmin``, ``above_qmax``       share of the cycles with the averaged
+                                     depth below ``QMIN`` or at or above
+                                     ``QMAX``
+``depth_mean``, ``depth_max``,       queue depth in bytes, and the thresholds
+``qmin``, ``qmax``                   of the active bank
+``flow``, ``weight``                 source name, weight of its profile
+``r``, ``c``                         count of the previous window and of this
+                                     window (R and C at its end)
+``allot``                            allotment A14 at the end of the window
+``adm_bytes``, ``drp_bytes``,        admitted and dropped bytes and packets
+``adm_pkts``, ``drp_pkts``           accepted in the window
+``held_pkts``                        packets of the flow with C above its
+                                     current-window allotment
+``r_only_drops``, ``c_drops``        drops that the test on C would not have
+                                     made, and drops that it made
+``admit_expect``, ``admit_var``      sum of the admit probabilities of the
+                                     flow's packets for a uniform u, and of
+                                     their binomial variances
+``cuts``, ``cwnd``, ``cwnd_peak``    loss events of the source in the window,
+                                     its window in bytes at the end and at
+                                     most
+==================================== ==========================================
 
 Results
 ~~~~~~~
@@ -767,6 +1148,87 @@ figure per flow for its weighted TCP run (section 3.3.3, figure 9). It
 reports the throughput of V-WFQ as proportional to the weight and close to that of DRR.
 For one UDP flow among fifteen TCP flows (section 3.3.2) it reports the UDP
 flow at about twice its fair share and most TCP flows above 85% of theirs.
+
+Causes of the weighted misses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The misses above were traced on the design before the changes to the drop
+rule, the LFSR and the fair-share rise (``+TRACE``, see `Traces`_), on seeds
+1 to 3 of ``exp_weighted_halving`` and ``exp_weighted_aimd_commit`` and on
+seeds 11 to 40 of ``exp_weighted_line``, with every verdict equal to the
+model's. The figures are from ``scripts/weighted_trace.py``. Because every
+allotment is its weight times AR, AR over the weight-1 share is also every
+flow's allotment over its share.
+
+``exp_weighted_halving`` misses because the allotments stop binding and the
+sources then share the link by their own dynamics. Over windows 11 to 60:
+
+* After a round of losses the averaged depth falls below ``QMIN`` for 11% to
+  16% of the time, in three or four episodes of two to five windows, down to
+  0.004 to 0.15 of ``QMIN``. AR rises by 1/32 at each of the 16 updates of a
+  window below ``QMIN``, whether or not a flow is held, a factor of 1.64 per
+  window, and reaches
+  5.3 to 6.3 times the weight-1 share. The queue then stays between ``QMIN``
+  and ``QMAX`` for about ten windows, where AR holds, at a median of 1.9 to
+  2.9 times the weight-1 share at the window ends.
+* With every allotment about twice its share, the weight-1 flow's count is
+  above its allotment in 14% to 20% of the windows and the weight-5 flow's in
+  2% to 4%. The sources have about the same round trip and each adds one
+  segment per round trip, so their windows average 19 to 24 segments for weight 1 against 58 to 68
+  for weight 5, a ratio of 2.5 to 3.5 instead of 5. The weight-1 flow admits
+  1.38 to 1.79 of its share and the weight-4 flow 0.73 to 0.85.
+* 75% to 81% of all drops fall on packets whose current count is within the
+  allotment, so R alone drops them. R is the count of the previous window and
+  stays high for the whole window after the source has halved, so a flow that
+  loses is dropped and cut again in the same window. The 33 to 36 windows
+  with a loss event in each run hold 63 to 70 loss events, up to four in one
+  window, and in 21% to 24% of them the flow is also dropped on R alone in the
+  next window. In its windows with a loss event the weight-1 flow's count is
+  0.63 to 0.87 of its allotment on average.
+
+``exp_weighted_aimd_commit`` misses because AR holds above the shares and only
+the weight-1 flow reaches its allotment. Over windows 9 to 18 after the commit
+the averaged depth stays between ``QMIN`` and ``QMAX`` (below ``QMIN`` at most
+2% of the time, never above ``QMAX``), and AR holds at 1.01 to 1.22 times
+the weight-1 share. The weight-1 flow admits 0.97 to 0.99 of its allotment,
+with a count of 1.07 to 1.09 of it, while the flows of weights 2 to 5 admit
+0.85 to 0.95 of theirs. Its source adds eight 256-byte segments per round
+trip, about 3% of its share against 0.6% for the last flow, and keeps 98% of
+its window on a loss, so it loses 7% to 11% of its bytes and takes 15 to 17
+loss events in the ten windows, against 0 to 6 for the weight-5 flow and at
+most 2% of their bytes for the others. Its count changes by less than 1.5%
+from one window to the next on average, so the lag of R adds little here. The excess of the
+allotments over the link goes to it, and it ends 6.8% to 9.5% above its new
+share.
+
+In ``exp_weighted_line`` the weight-1 deficit is a bias, not spread. Over
+windows 21 to 30 of seeds 11 to 40 the weight-1 flow ends 3.1% below its
+share on average (standard deviation 3.9% across seeds), the weight-2 flow
+2.4% below, and no flow of any seed is more than 5% above its share. Two
+effects add up:
+
+* All five flows run below their shares together, by 1.7% on average
+  (standard deviation 0.8%), because AR oscillates. The averaged depth is at
+  or above ``QMAX`` 15% of the time, AR falls as low as 0.56 times the
+  weight-1 share, and the averaged depth then falls below ``QMIN`` 34% of the
+  time, down to 416 bytes, with the queue empty at times.
+* The 16-bit LFSR samples each flow from a fixed subset of its states. The
+  five flows arrive in a fixed rotation (in all 106,665 verdicts of seed 32
+  each descriptor is of the flow five places before it), so a flow draws
+  every fifth sample, from one of five cosets of the period of 65,535. With u
+  recomputed from the seed and the order of the logged verdicts, the share of
+  the weight-1 flow's own samples at or above its drop threshold in windows
+  21 to 30 takes only five values across the 30 seeds, 0.90, 0.96, 0.975,
+  0.977 and 1.02 of 1/15, set by the flow's place in the rotation. Its
+  admitted fraction follows that share with a correlation of 0.96 and a
+  residual standard deviation of 1.1%, and the admitted packets of the
+  weight-1 flow fall 0.67 binomial standard deviations below their expectation
+  on average (the weight-2 flow 0.79). The seven seeds at 0.90 are seven of
+  the nine on which the weight-1 flow ends more than 5% below its share.
+
+With the prime-period LFSR the sample subset no longer depends on the
+rotation, and the binomial spread of 4.4% over ten windows remains, which is
+why ``exp_weighted_line`` now measures 200 windows.
 
 Cover points
 ------------
