@@ -1892,7 +1892,8 @@ package brc_afd_review_tests_pkg;
   endclass
 
   // TUPD_CFG below 8 refused, 8 accepted; then every class steps once in each update period of 8
-  // cycles, down under a full queue and up under an empty one, with AR_STATUS read back to back
+  // cycles, down under a full queue and up under an empty one once a whole window without traffic
+  // has cleared its seen flag, with AR_STATUS read back to back
   class test_tupd_min extends table_test;
     localparam bit [23:0] LINE = 24'h82_3555;
     localparam bit [23:0] QMIN = 24'h00_1000;
@@ -1904,7 +1905,7 @@ package brc_afd_review_tests_pkg;
     endfunction
 
     virtual function longint unsigned budget();
-      return 80_000;
+      return 120_000;
     endfunction
 
     function int unsigned steps(bit down);
@@ -1967,6 +1968,7 @@ package brc_afd_review_tests_pkg;
     virtual task body();
       brc_afd_stim_pool pool;
       bit [31:0]        ar;
+      longint unsigned  last_seen;
       pool = make_background(400, 8'hff, 40);
       make_stim(pool);
 
@@ -1992,7 +1994,15 @@ package brc_afd_review_tests_pkg;
       read_expect(TB_TUPD_CFG, 8);
 
       follow(1, 4000);
+
+      // the background stops for the two boundaries that clear every seen flag, because a class
+      // that has been seen rises only while one of its flows is held
+      plan.background_on = 0;
+      wait_cycles(32);
+      last_seen = window_index();
+      wait_window(last_seen + 2);
       follow(0, 4000);
+      plan.background_on = 1;
 
       // both steps at once: half the classes full, half empty, swapped every 300 cycles
       for (int phase = 0; phase < 6; phase++) begin
