@@ -236,7 +236,10 @@ LFSR was found to have small factors. The plan was changed to a prime-period
 LFSR and to a drop rule and fair-share controller made for responsive
 sources. The first case below was found by working the specification's LFSR
 step, and one reviewer who had no part in the change read it with the
-requirements. Each case was taken into the plan.
+requirements. Each case was taken into the plan. Three further reviewers, each
+new to the change and given only the requirements and the changed
+specification, read the drop rule and the fair-share rise in turn, and the
+rule was revised after each reading. Their cases are the last rows.
 
 .. list-table::
    :header-rows: 1
@@ -276,3 +279,72 @@ requirements. Each case was taken into the plan.
        and of the j-th sample after it, for j = 1 to 4, sixteen linearly
        independent functions of the state, which a committed script checks.
      - ``scripts/lfsr_check.py`` in ``make test``, ``lfsr_drop_pairs``
+   * - The rate estimate lags by a whole window. A halving flow gains one
+       segment per round trip during a lag of at least T_w, so its overshoot
+       is about equal in bytes for every flow and w_i times smaller against
+       the allotment of flow i. A class-wide AR cannot correct it.
+     - high
+     - The previous-window test drop_r applies only while the flow's count
+       in the current window is above the allotment of the elapsed part of
+       the window, or while R is above twice its allotment, so a source that
+       has cut its rate is not dropped again for the rest of the window.
+     - ``exp_weighted_halving``, ``exp_weighted_paper``,
+       ``exp_weighted_halving_commit``, per-window traces in the
+       verification plan
+   * - A held flag taken from the previous window's rate stays set after the
+       source has halved, so the class counts as held and AR rises by the
+       worst overshoot in every sawtooth.
+     - medium
+     - The held flag of a class is set only by descriptors whose count in
+       the current window is above the elapsed allotment. Its timing against
+       a t_update of 8 cycles is specified.
+     - ``held_flag_rise``
+   * - Packet size, t_update, shifts, averaging, seeds and span of the
+       weighted experiments were free, and a run that fails at 1,500 bytes
+       can pass at 64 bytes.
+     - medium
+     - The verification plan fixes every setting, the span and the deciding
+       run of each weighted experiment before its first run.
+     - the settings table of the verification plan, committed before the
+       first runs
+   * - A test of the current count against the elapsed allotment drops a
+       flow that sends its packets in a burst at the start of each window
+       while its rate is a tenth of its allotment, and with ``WIN_ALLOW`` of
+       zero even a smooth flow at its allotment loses its first packet with
+       probability 0.31.
+     - high
+     - drop_c stays the test against the whole window's allotment. The
+       elapsed allotment only gates drop_r.
+     - drop-rule cases of the model self-test, ``rand_mix``,
+       ``exp_sixteen``
+   * - A fixed allowance of ``WIN_ALLOW`` bytes added to every allotment
+       lets 2,000 small flows each send 3,000 bytes per window undropped,
+       1.4 times the line rate, and lets a flow at 16 times its share
+       through while the gate is shut.
+     - high
+     - The allowance is at most an eighth of the allotment, and drop_r stays
+       on whenever R is above twice the allotment.
+     - drop-rule cases of the model self-test, ``exp_unresponsive``
+   * - A class driven to ``ARMIN`` and then left idle never sets its held
+       flag, so AR stays at ``ARMIN`` and the first flow to return is held
+       far below the link rate for many windows.
+     - medium
+     - AR also rises below ``QMIN`` while the class has seen no descriptor
+       for a whole window.
+     - ``held_flag_rise`` (class 5), ``ar_recover``
+   * - A seen flag cleared at every step reads as idle whenever a slow class
+       sends fewer descriptors than there are update cycles, and flows held
+       only by their floor or with a weight of zero set the held flag
+       although raising AR frees nothing for them.
+     - medium
+     - The seen flag is cleared only after a whole window without a
+       descriptor of the class. A descriptor with a weight of zero does not
+       set the held flag.
+     - ``held_flag_rise``, drop-rule cases of the model self-test
+   * - The gate is a departure from the V-WFQ rule, under which a flow with
+       R above its allotment is always dropped with probability
+       (R - Aprev) / R.
+     - medium
+     - The departure is limited to flows within a factor of two of their
+       allotment and is stated in the interface specification.
+     - ``exp_sixteen``, ``exp_unresponsive``

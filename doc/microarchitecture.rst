@@ -35,13 +35,14 @@ Flow state store      brc_afd_store,      S3 to S8: location table, four way
                       brc_afd_store_bank  banks in two copies, forwarding
                                           history of the ops at S9 and S10
 Rate meter            brc_afd_meter,      window counter, epoch, window shifts,
-                      brc_afd_meter_roll  boundary flags, rollover and byte
-                                          count add of one rate record
+                      brc_afd_meter_roll  boundary flags, window fraction,
+                                          rollover and byte count add of one
+                                          rate record
 Fair-share controller brc_afd_fairshare   queue averaging and AR update, one
                                           datapath serving the classes in turn
-Drop decision         brc_afd_decide      S8 to S12: allotment, products,
-                                          comparisons, verdict FIFO, credit
-                                          return
+Drop decision         brc_afd_decide      S8 to S12: allotments, products,
+                                          comparisons, held flags, verdict
+                                          FIFO, credit return
 Configuration         brc_afd_config,     APB4 completer, two banks, active
                       brc_afd_config_bank copies, commit and refill, registered
                                           profile read in S8, static registers,
@@ -143,7 +144,9 @@ cfg_s9_weight    decide    S9    flop   Weight of profile ``lk_s8_prof`` in
                                         bank ``lk_s8_prof_bank``, registered
                                         at the end of S8
 cfg_s9_floor     decide    S9    flop   Floor of that profile, likewise
-cfg_seed         sched     each  flop   ``LFSR_SEED`` register
+cfg_s9_allow     decide    S9    flop   ``WIN_ALLOW`` of bank
+                                        ``lk_s8_prof_bank``, likewise
+cfg_seed         sched     each  flop   ``LFSR_SEED`` register, 31 bits
 cfg_seed_load    sched     w     flop   Pulse when ``LFSR_SEED`` is written
 cfg_init_req     sched     w     flop   Pulse on a write of either hash key
                                         word or the age limit
@@ -177,10 +180,13 @@ mtr_epoch         sched,  each  flop   Epoch of this cycle
                   config
 mtr_kc            sched   each  flop   k - 14 of the current window
 mtr_kp            sched   each  flop   k - 14 of the previous window
-mtr_boundary      sched   each  flop   High in the boundary cycle, the last
-                                       cycle of a window
+mtr_boundary      sched,  each  flop   High in the boundary cycle, the last
+                  fair-                cycle of a window
+                  share
 mtr_boundary_next config  each  flop   High in the cycle before each
                                        boundary cycle
+mtr_frac          decide  each  flop   Window fraction f of a descriptor
+                                       accepted in this cycle
 ================= ======= ===== ====== ======================================
 
 Fair-share controller
@@ -245,17 +251,22 @@ st_s6_row        lookup  S6    select The four ways of the set of the op at
 Drop decision
 ~~~~~~~~~~~~~
 
-================ ======== ===== ====== ======================================
-Signal           To       Valid Driver Meaning
-================ ======== ===== ====== ======================================
-dec_vrd_pop      sched    t+1   flop   High in cycle t+1 for a verdict
-                                       transfer in cycle t, and returns one
-                                       credit
-dec_cnt_valid    counters S12   flop   A descriptor's verdict is in S12
-dec_cnt_admit    counters S12   flop   Its verdict, 1 for admit
-dec_cnt_cls      counters S12   flop   Its class
-dec_cnt_len      counters S12   flop   Its length
-================ ======== ===== ====== ======================================
+================ ========= ===== ====== ======================================
+Signal           To        Valid Driver Meaning
+================ ========= ===== ====== ======================================
+dec_vrd_pop      sched     t+1   flop   High in cycle t+1 for a verdict
+                                        transfer in cycle t, and returns one
+                                        credit
+dec_cnt_valid    counters, S12   flop   A descriptor's verdict is in S12
+                 fairshare
+dec_cnt_admit    counters  S12   flop   Its verdict, 1 for admit
+dec_cnt_cls      counters, S12   flop   Its class
+                 fairshare
+dec_cnt_len      counters  S12   flop   Its length
+dec_held         fairshare S12   flop   One bit per class, set for the class
+                                        of a descriptor in S12 whose hold
+                                        term is 1
+================ ========= ===== ====== ======================================
 
 Counters
 ~~~~~~~~
@@ -437,25 +448,25 @@ Merge in the lookup
 ~~~~~~~~~~~~~~~~~~~
 
 When A is at S5, the op two stages ahead is at S7. Its set is compared with
-A's and registered in ``near_s6``, which also requires that A reads its
-ways. In S6 each way for which ``near_s6`` and ``lk_s8_we`` are high is taken
-from ``lk_s8_row``, and the other ways from ``st_s6_row``. The precompare
-runs on the merged row (tag and class equality with the key, the stale and
-flushed tests against the stamped epoch, marks and age limit, and the live
-bit) and is registered into S7 with the row. The path from the S8 register
-through this merge ends at the S7 register, outside the S7 loop.
+A's and registered in ``lk_near_s6``, which also requires that A reads its
+ways. In S6 each way for which ``lk_near_s6`` and ``lk_s8_we`` are high is
+taken from ``lk_s8_row``, and the other ways from ``st_s6_row``. The
+precompare runs on the merged row (tag and class equality with the key, the
+stale and flushed tests against the stamped epoch, marks and age limit, and
+the live bit) and is registered into S7 with the row. The path from the S8
+register through this merge ends at the S7 register, outside the S7 loop.
 
 Two cases
 ~~~~~~~~~
 
-Same flow at distance 2 with another set between. P updates flow X in set s,
-Q updates another set one cycle later, and R of flow X follows one cycle
-after Q. When R is at S6, P is at S8. P is not in ``st_s6_row``, which holds
-only ops at S9 and beyond, and not yet in the way banks, so R takes P's ways
-from the S8 register through ``near_s6``. In R's S7 cycle the bypass compares
-R only with Q, which names another set. Without the merge in S6, R would
-update X from the row before P, so P's bytes would be lost or X inserted a
-second time.
+Same flow at distance 2 with another set between. P updates flow X in set s, Q
+updates another set one cycle later, and R of flow X follows one cycle after
+Q. When R is at S6, P is at S8. P is not in ``st_s6_row``, which holds only
+ops at S9 and beyond, and not yet in the way banks, so R takes P's ways from
+the S8 register through ``lk_near_s6``. In R's S7 cycle the bypass compares R
+only with Q, which names another set. Without the merge in S6, R would update
+X from the row before P, so P's bytes would be lost or X inserted a second
+time.
 
 Location-row collision. X (way 0 of set s) and Y (another way of set s, or a
 way of another set of the same row) are updated by ops at distance 5. Y reads
@@ -474,10 +485,10 @@ the hit and free-way choice and the update select, back into the S8 register.
 Everything that can be computed without the op one stage ahead is computed in
 S6 and registered: the precompare of the merged row, the equality of the key
 (52-bit tag and 3-bit class) with the key of the op one stage ahead, and the
-equality of their sets (``ahead_set_s7``, for an op that reads its ways
+equality of their sets (``lk_ahead_set_s7``, for an op that reads its ways
 behind an op that reads ways or is an init visit). The loop therefore holds:
 
-* one 2:1 bypass select per way, on ``ahead_set_s7`` and ``lk_s8_we``
+* one 2:1 bypass select per way, on ``lk_ahead_set_s7`` and ``lk_s8_we``
 * the rollover of ``brc_afd_meter_roll``, a saturating 28-bit add with the
   two epoch equalities beside it
 * the hit and free-way priority over four ways, from the registered
@@ -489,16 +500,15 @@ Its budget is one 28-bit add, a 4-way select and two mux levels, about
 
 A way taken from the S8 register does not always carry the key and the epoch
 of the op one ahead. Set profile and install on a hit keep the stored epoch,
-and scrub and flush visits rewrite pinned ways of other flows. The S8
-register therefore carries two flags per way, ``fresh_s8`` (the epoch was
-rewritten by an insertion or a rollover) and ``newkey_s8`` (the way received
-the op's key by insertion), and the S7 match of a bypassed way is formed from
+and scrub and flush visits rewrite pinned ways of other flows. The S8 register
+therefore carries two flags per way, ``lk_fresh_s8`` (the epoch was rewritten
+by an insertion or a rollover) and ``lk_new_key_s8`` (the way received the
+op's key by insertion), and the S7 match of a bypassed way is formed from
 these flags, the precomputed key equality and the stored fields. A way written
 without a new epoch keeps the epoch seen in S6, so the S6 stale test still
 holds for it, and a restamped or new way is never stale. ``lk_s8_we`` marks
-only ways whose contents change, so a flush visit of a pinned way that
-already has the current mark, or an unpin of an unpinned flow, writes
-nothing.
+only ways whose contents change, so a flush visit of a pinned way that already
+has the current mark, or an unpin of an unpinned flow, writes nothing.
 
 The default and shared profiles used in S7 are those stamped in S0 from the
 op's own bank (``AFD_OP_DPROF``, ``AFD_OP_SPROF``), so a commit between S0
@@ -523,7 +533,7 @@ register.
 ============ ================ ===== =========================================
 Register     Bits             Reset Content
 ============ ================ ===== =========================================
-shared_s7    8 x AFD_RATE_W   0     Rate record of class c at
+lk_shared_s7 8 x AFD_RATE_W   0     Rate record of class c at
                                     ``[c*AFD_RATE_W +: AFD_RATE_W]``
 ============ ================ ===== =========================================
 
@@ -557,6 +567,13 @@ meter. At the end of a boundary cycle the epoch steps by one, ``mtr_kp`` takes
 ``mtr_kc``, and ``mtr_kc`` takes ``cfg_wshift_new`` when ``cfg_commit`` is
 high. The counter compare uses ``mtr_kc`` of the running window, which does
 not change before its boundary cycle ends.
+
+``mtr_frac`` is registered from the count of the next cycle, and holds bits
+k-1 to k-8 of the counter, with k = 14 + ``mtr_kc``. It therefore equals the
+window fraction f of a descriptor accepted in the same cycle. The next count
+after a boundary cycle is zero, so the fraction restarts at zero whatever
+window shift the new window takes, and the register can use the ``mtr_kc`` of
+the running window.
 
 Configuration
 -------------
@@ -602,10 +619,11 @@ Registered profile read
 
 The configuration selects the profile tables of bank ``lk_s8_prof_bank``,
 picks entry ``lk_s8_prof`` and registers its weight and floor at the end of
-S8. The drop decision uses ``cfg_s9_weight`` and ``cfg_s9_floor`` in S9 as
-they are, so the latency stays 13 cycles. The last op stamped with the old
-bank is stamped in b and reads its profile at the end of b+8, five cycles
-before the refill.
+S8. The ``WIN_ALLOW`` value of the same bank is registered at the same edge.
+The drop decision uses ``cfg_s9_weight``, ``cfg_s9_floor`` and
+``cfg_s9_allow`` in S9 as they are, so the latency stays 13 cycles. The last
+op stamped with the old bank is stamped in b and reads its profile at the
+end of b+8, five cycles before the refill.
 
 Working key and age limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -618,14 +636,49 @@ with the old key.
 Drop decision and credits
 -------------------------
 
-The drop decision takes the result word in S8 and the weight and floor in
-S9. It tests u x R < (R - Aprev) x 2^16 in the form
-Aprev x 2^16 < R x (2^16 - u), which implies R > Aprev, and likewise for C.
-No subtraction stage therefore follows the products. S9 forms the partial
-products, S10 sums them, and S11 scales and saturates the allotments and
-compares. The verdict is written into the verdict FIFO at the end of S12, and
+The drop decision takes the result word in S8 and the weight, floor and
+``WIN_ALLOW`` of the stamped bank in S9. ``mtr_frac`` gives the window
+fraction f of a descriptor in the cycle it is accepted, when the operation is
+at S0. The decision delays it by eight flops, held as f + 1, so that it meets
+the result word in S8.
+
+The rule of the interface specification ("Drop decision") states drop_r and
+drop_c in the form Aprev x 2^16 < R x (2^16 - u), which implies R > Aprev, so
+no subtraction stage follows the products.
+
+A14 and the elapsed term max((W x ARel) >> 11, Fel) are formed in S10, each
+as the larger of a share and a floor. In S11 each is shifted by kp or kc and
+saturated at 2^28 - 1, which gives Aprev, Acur and E, where E is Ael without
+its allowance. The allowance min(ALLOW, Acur >> 3) is never formed. C is
+above Ael exactly when C > E + ALLOW or C > E + (Acur >> 3), so over is the
+OR of these two tests and C > Acur. Each of the two tests is the sign bit of
+one three-input sum (E, the allowance term and -C), so that Acur reaches the
+verdict through one carry chain in S11.
+
+W x AR, W x ARel, R x (2^16 - u) and C x (2^16 - u) are formed as two halves
+in one stage and summed in the next. The two products by f + 1 have a 9-bit
+factor and are formed whole.
+
+===== ======================================================================
+Stage Work
+===== ======================================================================
+S8    2^16 - u, ARel = (AR x (f + 1)) >> 8 as one 24 x 9 product
+S9    W x AR and W x ARel as two 16 x 12 halves each, R x (2^16 - u) and
+      C x (2^16 - u) as two 14 x 17 halves each, Fel = (F x (f + 1)) >> 8 as
+      one 21 x 9 product, W != 0
+S10   (W x AR) >> 11 and (W x ARel) >> 11 from their halves, then
+      A14 = max((W x AR) >> 11, F) and max((W x ARel) >> 11, Fel),
+      R x (2^16 - u) and C x (2^16 - u) from their halves
+S11   Aprev, Acur and E shifted and saturated, the three tests of over, the
+      gate, drop_r, drop_c and hold
+S12   verdict into the FIFO, ``dec_cnt_*`` and ``dec_held`` valid
+===== ======================================================================
+
+The verdict is written into the verdict FIFO at the end of S12, and
 ``dec_cnt_*`` are valid in S12 for the counters to add at the end of that
-cycle. ``cfg_snap_req`` in cycle w copies the counters as held in cycle w.
+cycle. ``dec_held`` is valid in the same cycle, with the bit of the
+descriptor's class set when hold = 1. ``cfg_snap_req`` in cycle w copies the
+counters as held in cycle w.
 
 The FIFO has 32 entries, one of them its output register, so a verdict
 written at the end of S12 into an empty FIFO is offered in the next cycle.
@@ -639,23 +692,26 @@ the FIFO never overflows.
 Fair-share controller
 ---------------------
 
-The controller keeps the average queue depth, the AR and the step flag of
-every class in flops. One averaging datapath and one step datapath serve the
-eight classes in turn, one class per cycle, class 0 first in the first cycle
-after reset.
+The controller keeps the average queue depth, the AR, the step flag and the
+held flag of every class in flops. One averaging datapath and one step
+datapath serve the eight classes in turn, one class per cycle, class 0 first
+in the first cycle after reset.
 
 ================ ====== =======================================================
 Register         Bits   Content
 ================ ====== =======================================================
-avg              8x40   Average depth of each class, 16 fraction bits
-ar               8x24   AR of each class, driving ``fs_ar``
+fs_class_avg     8x40   Average depth of each class, 16 fraction bits
+fs_class_ar      8x24   AR of each class, driving ``fs_ar``
 fs_pending       8      Step flag of each class
-fs_cls           3      Class visited in this cycle
+fs_held          8      Held flag H_c of each class
+fs_seen_current  8      Descriptor of the class seen in this window
+fs_seen_previous 8      Descriptor of the class seen in the last window
+fs_class         3      Class visited in this cycle
 fs_q             24     Depth of the visited class, sampled in the cycle before
-fs_avg_vis       40     Average of the visited class
-fs_ar_vis        24     AR of the visited class
-fs_upd_count     24     Update counter u
-fs_upd           1      High in an update cycle
+fs_avg_visited   40     Average of the visited class
+fs_ar_visited    24     AR of the visited class
+fs_update_count  24     Update counter u
+fs_update        1      High in an update cycle
 ================ ====== =======================================================
 
 Visits
@@ -663,12 +719,12 @@ Visits
 
 A visit takes two cycles. At the end of the select cycle the depth, the
 average and the AR of the class visited next are loaded into ``fs_q``,
-``fs_avg_vis`` and ``fs_ar_vis``. In the visit cycle the new average and the
-stepped AR are computed from these registers and the visited class's
+``fs_avg_visited`` and ``fs_ar_visited``. In the visit cycle the new average
+and the stepped AR are computed from these registers and the visited class's
 settings, and written to the class's registers at the end of the cycle.
 Consecutive visits overlap, so one class is written in every cycle.
 
-The settings of the visited class are selected with ``fs_cls`` in the visit
+The settings of the visited class are selected with ``fs_class`` in the visit
 cycle itself. They cannot be selected a cycle earlier, because a commit in the
 select cycle changes them, so each setting input feeds a path through the
 whole visit cycle.
@@ -676,7 +732,7 @@ whole visit cycle.
 Consecutive cycles visit different classes, so the class loaded in a select
 cycle is never the one written at the end of that cycle, and its average needs
 no bypass. Its AR can still change at that edge through the clamp of a commit.
-``fs_ar_vis`` is therefore loaded with the clamped value that the class's
+``fs_ar_visited`` is therefore loaded with the clamped value that the class's
 register takes at the same edge, and equals the class's AR in the visit cycle.
 
 Sampling
@@ -709,18 +765,23 @@ Step datapath
 ~~~~~~~~~~~~~
 
 The step datapath forms AR - (AR >> dec_shift) and
-AR + max(AR >> inc_shift, 1) from ``fs_ar_vis`` and clamps both to the visited
-class's limits for the next cycle. The integer part of ``fs_avg_vis`` is
-compared with QMIN and QMAX in parallel, and the comparisons only choose
-between the two clamped values and enable the write. The choice is written as
-and-or rather than as a mux, because synthesis otherwise shares the two carry
-chains behind one mux and places the queue comparisons ahead of them. The
-longest path is a shifter, a 24-bit carry chain, a 25-bit comparison and two
-levels of selection.
+AR + max(AR >> inc_shift, 1) from ``fs_ar_visited`` and clamps both to the
+visited class's limits for the next cycle. The integer part of
+``fs_avg_visited`` is compared with QMIN and QMAX in parallel, and the
+comparisons only choose between the two clamped values and enable the write.
+A step at or above QMAX always writes the decrease. A step below QMIN writes
+the increase only when the held flag of the visited class is set or no
+descriptor of the class was seen in this or the last window, and is
+otherwise treated as a step between the limits. Both flags are selected with
+``fs_class`` and gate the QMIN comparison on the write enable only. The choice is written as and-or rather than as a mux, because
+synthesis otherwise shares the two carry chains behind one mux and places the
+queue comparisons ahead of them. The longest path is a shifter, a 24-bit carry
+chain, a 25-bit comparison and two levels of selection.
 
 A class that does not move in the cycle, the visited class included when its
-flag is clear or its average lies between QMIN and QMAX, takes its AR clamped
-to ``cfg_armin_next`` and ``cfg_armax_next``. Outside a commit cycle these
+step flag is clear, its average lies between QMIN and QMAX, or its average is
+below QMIN without a held flag and with traffic seen, takes its AR clamped to
+``cfg_armin_next`` and ``cfg_armax_next``. Outside a commit cycle these
 limits do not change and the clamp leaves AR as it is. In a commit cycle it
 clamps all eight classes at the swap edge, so S0 stamps the clamped AR with
 the new generation. Each class therefore has a pair of limit comparators, and
@@ -729,13 +790,27 @@ only the shifters and adders are shared.
 Update counter and step flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``fs_upd_count`` restarts after an update cycle and after a commit cycle.
-``fs_upd`` is registered a cycle ahead, when the counter equals N - 2. This is
-exact because ``cfg_tupd`` changes only at a commit, after which the counter
-restarts and the next update cycle is at least eight cycles away. All step
-flags are set at the end of an update cycle, and at the end of any other cycle
-the flag of the visited class is cleared. The visited class steps when its
-flag is set.
+``fs_update_count`` restarts after an update cycle and after a commit
+cycle. ``fs_update`` is registered a cycle ahead, when the counter equals
+N - 2. This is exact because ``cfg_tupd`` changes only at a commit, after
+which the counter restarts and the next update cycle is at least eight cycles
+away. All step flags are set at the end of an update cycle, and at the end of
+any other cycle the flag of the visited class is cleared. The visited class
+steps when its flag is set.
+
+Held flags
+~~~~~~~~~~
+
+At the end of every cycle ``fs_held`` takes ``dec_held`` ORed with its own
+value, less the flag of the class that steps in that cycle. A class whose bit
+of ``dec_held`` is set in the cycle of its step therefore keeps its flag for
+its next step.
+
+The seen flags are set from ``dec_cnt_valid`` and ``dec_cnt_cls``, the same
+S12 flops that feed the counters. At the end of a boundary cycle
+``fs_seen_previous`` takes ``fs_seen_current`` with the arrivals of that
+cycle, and ``fs_seen_current`` is cleared. Reset clears all flags, and a
+commit leaves them unchanged.
 
 Scheduler details
 -----------------
@@ -757,7 +832,9 @@ commands and init visits stay ahead of the scrub in every slot. An init
 start drops a running flush sweep, because the init clears every set, while
 a scrub pass carries on through an init sweep. A scrub start boundary during
 a running pass restarts the pass at set 0. The LFSR takes ``cfg_seed`` in T0
-through a first-cycle flag, so it does not depend on a reset constant. A
+through a first-cycle flag, so it does not depend on a reset constant. The
+16-step leap is one XOR network of the 31-bit state, and the operation word
+carries bits [15:0] of the state before the leap. A
 read command carries zero in SIG[63:14], init set visits carry class 0, and
 empty slots carry the full stamp with kind NONE.
 
