@@ -31,7 +31,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVERS) -Wno-fatal \
 	--x-initial unique --x-assign unique -Irtl/include -j $(JOBS) \
 	-CFLAGS -O1
 
-.PHONY: all ci lint elab test test-unit test-top coverage formal equiv synth pnr gates gate-case mutants clean
+.PHONY: all ci lint elab test test-unit test-top experiments coverage formal equiv synth pnr gates gate-case mutants clean
 
 all: ci
 
@@ -77,6 +77,14 @@ test: test-unit test-top
 test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
 	$(PYTHON) scripts/run_tests.py --list $(TEST_LISTS) --build $(BUILD)/sim --out $(BUILD)/runs
 	$(PYTHON) scripts/fairness.py $(BUILD)/runs
+
+# deciding runs of the weighted experiments that take longer than CI allows
+EXPERIMENT_LIST := dv/tests/experiments.txt
+
+experiments: $(BUILD)/sim/e12/V$(TB_TOP)
+	$(PYTHON) scripts/run_tests.py --list $(EXPERIMENT_LIST) --build $(BUILD)/sim --out $(BUILD)/experiments \
+		--jobs $(JOBS)
+	$(PYTHON) scripts/fairness.py $(BUILD)/experiments --expect exp_weighted_paper exp_weighted_halving_commit
 
 test-unit:
 	$(PYTHON) scripts/lfsr_check.py

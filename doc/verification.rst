@@ -278,17 +278,21 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
        ``EPOCH_W`` = 6)
      - verdicts charged to shared entries after the wrap
    * - ``ar_recover``
-     - queue depth forced to saturation, then to zero
-     - AR reaches ``ARMIN``, then climbs back to ``ARMAX``
+     - queue depth forced to saturation under random traffic, then to zero
+       with a held flow in each of classes 0 to 3 and no traffic in classes 4
+       to 7
+     - AR reaches ``ARMIN``, then climbs back to ``ARMAX`` in classes 0 to 3,
+       and in classes 4 to 7 only after a whole window without their traffic
    * - ``age_limit_init``
      - out-of-range and partial ``AGE_LIMIT`` writes, an ``AGE_LIMIT`` write
        and hash key writes, with a command waiting for the sweep
      - refused writes, ``INIT_BUSY``, the forced slot of the waiting command
        straight after the sweep
    * - ``ar_limits_commit``
-     - a commit lowering ``ARMAX`` and raising ``ARMIN`` with congested and
-       idle classes
-     - every AR clamped to the new limits at the commit
+     - a commit lowering ``ARMAX`` and raising ``ARMIN`` with congested
+       classes and classes whose queues are empty from T0
+     - AR of the empty classes at ``ARMAX`` before the commit, every AR
+       clamped to the new limits at the commit
    * - ``ct_saturation``
      - maximum-length descriptors of one flow at T_w = 2^20
      - ``ct`` read back at 2^28 - 1
@@ -308,8 +312,8 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
        and overflow flows from b-8 to b+8 against the profile plan, the
        default profile stored by each new flow
    * - ``apb_errors``
-     - every APB error case and every register after reset (builds with
-       ``EPOCH_W`` of 12 and 6)
+     - every APB error case and every register after reset, ``WIN_ALLOW``
+       included (builds with ``EPOCH_W`` of 12 and 6)
      - reset values, ``pslverr`` on each error
    * - ``forced_slot``
      - table commands and a flush marker under saturating traffic
@@ -523,9 +527,10 @@ the scoreboard's checks.
        (``TUPD_CFG`` = 8), class 0 down with its visit in b+1
    * - ``review_tupd_min``
      - ``TUPD_CFG`` writes of 0 to 7 and of a word whose field is 7, then 8;
-       all classes with queues forced full, then empty, then half of them
-       full and half empty or between the thresholds, with ``AR_STATUS`` read
-       back to back at ``TUPD_CFG`` = 8
+       all classes with queues forced full, then empty after a whole window
+       without traffic has cleared their seen flags, then half of them full
+       and half empty or between the thresholds, with ``AR_STATUS`` read back
+       to back at ``TUPD_CFG`` = 8
    * - ``review_commit_profile``
      - two commits changing the default and shared profiles of class 2, with
        a new flow of the class in every second cycle from b-8 to b+8 and a
@@ -992,7 +997,9 @@ of cuts and the window range of every source. Each test writes its own
 figures into the JSON file, and ``scripts/fairness.py`` fails when the figures
 it recomputes differ from them by more than 10^-6. For the experiments with a
 measured span these are the deviation over the span, the deviation of the
-figure beside it and the batch standard deviation. A run of a test in
+figure beside it and the batch standard deviation. Loss events are a state
+of the sources and cannot be rebuilt from the verdicts, so the script takes
+the testbench's count and fails a run whose span holds fewer than it needs. A run of a test in
 ``dv/tests/known_failures.txt`` is reported as ``KNOWN`` by
 ``scripts/run_tests.py`` and does not fail ``make test`` only when every error
 it logs is a missed fairness or weighted-share target, the error count of its
@@ -1033,8 +1040,7 @@ Columns                              Content
 ``allot``                            allotment A14 at the end of the window
 ``adm_bytes``, ``drp_bytes``,        admitted and dropped bytes and packets
 ``adm_pkts``, ``drp_pkts``           accepted in the window
-``held_pkts``                        packets of the flow with C above its
-                                     current-window allotment
+``held_pkts``                        packets whose hold bit was set
 ``r_only_drops``, ``c_drops``        drops that the test on C would not have
                                      made, and drops that it made
 ``admit_expect``, ``admit_var``      sum of the admit probabilities of the
@@ -1049,81 +1055,82 @@ Results
 ~~~~~~~
 
 The figures below were measured with the test lists of ``make test`` and
+``make experiments``, with every verdict equal to the reference model's, and
 agree with those that ``scripts/fairness.py`` recomputes from the verdicts.
+For the experiments with a measured span the result gives the deviation over
+the span first and the figure beside it second.
 
-============================ ==== ======== ======== ========== ===================================
-Test                         Seed Windows  Fairness Efficiency Result
-============================ ==== ======== ======== ========== ===================================
-``exp_sixteen``              1    21..30   0.9979   0.9891     pass
-``exp_unresponsive``         1    21..30   0.9199   0.9884     unresponsive flow at 1.933 times its
-                                                               share
-``exp_weighted``             1    21..30   1.0000   0.9871     largest deviation 2.11%
-``exp_weighted_line``        1    21..30   0.9996   0.9997     largest deviation 3.56%
-``exp_weighted_line``        32   21..30   0.9984   0.9831     largest deviation 10.14% (flow 1),
-                                                               target missed
-``exp_commit``               1    15..24   0.9989   0.9612     fairness index at 0.97 or above from
-                                                               the second window after the commit
-``exp_weighted_aimd``        1    51..60   0.9994   1.0000     largest deviation 4.40% (flow 2)
-``exp_weighted_aimd``        2    51..60   0.9989   1.0000     largest deviation 5.52% (flow 3),
-                                                               target missed
-``exp_weighted_aimd``        3    51..60   0.9997   1.0000     largest deviation 3.61% (flow 1)
-``exp_weighted_aimd_commit`` 1    59..68   0.9979   1.0000     fairness index at 0.97 or above from
-                                                               the first window after the commit;
-                                                               largest deviation 9.47% (flow 1),
-                                                               target missed
-``exp_weighted_aimd_commit`` 2    59..68   0.9984   1.0000     as seed 1; largest deviation 8.16%
-                                                               (flow 1), target missed
-``exp_weighted_aimd_commit`` 3    59..68   0.9986   1.0000     as seed 1; largest deviation 6.78%
-                                                               (flow 1), target missed
-``exp_weighted_halving``     1    51..60   0.9221   1.0000     largest deviation 62.42% (flow 1),
-                                                               target missed
-``exp_weighted_halving``     2    51..60   0.8465   1.0000     largest deviation 108.41% (flow 1),
-                                                               target missed
-``exp_weighted_halving``     3    51..60   0.9615   0.9861     largest deviation 29.62% (flow 2),
-                                                               target missed
-============================ ==== ======== ======== ========== ===================================
+================================ ==== ======== ======== ========== ===================================
+Test                             Seed Windows  Fairness Efficiency Result
+================================ ==== ======== ======== ========== ===================================
+``exp_sixteen``                  1    21..30   0.9981   0.9529     pass
+``exp_unresponsive``             1    21..30   0.9644   0.9981     unresponsive flow at 1.543 times
+                                                                   its share
+``exp_weighted``                 1    21..30   1.0000   0.9830     largest deviation 2.22%
+``exp_weighted_line``            1    21..220  1.0000   0.9887     1.66%, 2.56% over 211..220
+``exp_weighted_line``            2    21..220  0.9999   0.9863     2.31%, 5.39% over 211..220
+``exp_weighted_line``            3    21..220  1.0000   0.9874     2.66%, 3.81% over 211..220
+``exp_weighted_line``            32   21..220  1.0000   0.9915     1.73%, 2.97% over 211..220
+``exp_commit``                   1    15..24   0.9984   0.9540     fairness index at 0.97 or above
+                                                                   from the second window after the
+                                                                   commit
+``exp_weighted_aimd``            1    51..60   0.9923   1.0000     21.21% (flow 1), target missed
+``exp_weighted_aimd``            2    51..60   0.9966   1.0000     12.21% (flow 1), target missed
+``exp_weighted_aimd``            3    51..60   0.9986   1.0000     6.37% (flow 1), target missed
+``exp_weighted_aimd_commit``     1    59..68   0.9985   1.0000     fairness index at 0.97 or above
+                                                                   only from window 16 after the
+                                                                   commit; 8.66% (flow 1), target
+                                                                   missed
+``exp_weighted_aimd_commit``     2    59..68   0.9981   1.0000     fairness index at 0.97 or above
+                                                                   from window 1; 10.31% (flow 1),
+                                                                   target missed
+``exp_weighted_aimd_commit``     3    59..68   0.9963   1.0000     fairness index 0.958 in the last
+                                                                   window; 13.58% (flow 1), target
+                                                                   missed
+``exp_weighted_halving``         1    41..260  0.9899   0.9996     18.94% (flow 1), 12.46% over
+                                                                   251..260, target missed
+``exp_weighted_halving``         2    41..260  0.9807   0.9997     25.81% (flow 1), 46.81% over
+                                                                   251..260, target missed
+``exp_weighted_halving``         3    41..260  0.9869   0.9992     25.57% (flow 1), 20.87% over
+                                                                   251..260, target missed
+``exp_weighted_halving_commit``  1    48       0.9569   0.9966     52.83% (flow 1), 23.12% over
+                                                                   41..48, target missed
+``exp_weighted_halving_commit``  2    48       0.9944   0.9912     14.05% (flow 1), 22.26% over
+                                                                   41..48, target missed
+``exp_weighted_halving_commit``  3    48       0.9940   0.9961     14.53% (flow 1), 26.76% over
+                                                                   41..48, target missed
+``exp_weighted_paper``           1    101..600 0.9288   1.0000     59.92% (flow 1), 34.90% over
+                                                                   591..600; no loss event of the
+                                                                   weight-5 flow in the span, so the
+                                                                   run cannot decide
+``exp_weighted_paper``           2    101..600 0.9511   1.0000     43.98% (flow 2), 25.47% over
+                                                                   591..600; as seed 1
+``exp_weighted_paper``           3    101..600 0.9348   1.0000     55.84% (flow 1), 30.18% over
+                                                                   591..600; as seed 1
+================================ ==== ======== ======== ========== ===================================
 
-The windows of ``exp_commit`` are those after the commit, and those of
-``exp_weighted_aimd_commit`` are the ninth to the eighteenth after it. The
-three weighted experiments with AIMD sources miss the 5% target on seven of
-their nine runs and are listed in ``dv/tests/known_failures.txt``. So is
-seed 32 of ``exp_weighted_line``, whose constant-rate flows at line rate
-leave the weight-1 flow at 0.899 of its share. A run of seeds 11 to 40 of
-that test outside ``make test`` missed the target on 14 seeds, by 5.50% to
-10.14%, and met it on the others with 1.48% to 4.45%, with every verdict
-equal to the reference model's.
+The windows of ``exp_commit`` are those after the commit, those of
+``exp_weighted_aimd_commit`` are the ninth to the eighteenth after it, and
+window 48 of ``exp_weighted_halving_commit`` is the eighth window of 2^20
+cycles after its commit.
 
-In every miss with the sources of ``exp_weighted_aimd`` the weight-1 flow is
-above its share, and in all but seed 2 of ``exp_weighted_aimd`` it is the flow
-furthest from it. The per-window tables that these tests print (AR over the
-weight-1 share, AR/z1, and the throughput of every flow over its share) show
-why. In the measured windows AR stands 1% to 22% above the weight-1 share, and
-in ``exp_weighted_aimd`` it has the same value at the end of every measured
-window, because the averaged queue stays between ``QMIN`` and ``QMAX``, where
-the controller holds AR. Every allotment is then above its flow's share and
-the five allotments together exceed the link, so the drop rule leaves the
-division of the excess to the sources. Each source adds 2 KB per round trip of
-about one window, which is 2.9% of the weight-1 share and 0.6% of the weight-5
-share, and keeps 98% of its window on a loss. The weight-1 flow therefore
-regains its allotment within a window of a cut and passes it before the next
-cut, one reaction delay after the drops, can take effect. Its throughput
-swings between 0.85 and 1.34 of its share from window to window, and lies
-above its allotment in three to five of the ten measured windows, while that
-of the weight-5 flow stays between 0.82 and 1.09. It takes 25 cuts in 60
-windows against 3 to 7 for the weight-5 flow (45 to 48 against 15 to 22 in the
-68 windows with the commit), and over the ten windows it ends 2.5% to 9.5%
-above its share, which the heavier flows give up. The commit runs, in which
-AR/z1 reaches 1.22, miss by the most. On seed 2 of ``exp_weighted_aimd`` the
-weight-1 and weight-2 flows end 4.8% and 1.7% above their shares, and flow 3
-gives up most of it and ends 5.5% below its own.
+``exp_weighted_line`` meets the target on its four seeds. The batch standard
+deviation of the weight-1 flow over the span is 0.75% to 1.16%, against the
+binomial 0.99%, and the ten-window figure of seed 2 alone is above 5%, as the
+binomial spread of 4.4% over ten windows lets it be. ``exp_weighted`` meets
+it as before.
 
-With the halving sources of ``exp_weighted_halving`` the cuts are deep enough
-for the averaged queue to fall below ``QMIN``, and AR climbs to between 0.98
-and 6.3 times the weight-1 share in the measured windows. With AR that high
-the allotments seldom bind, and the weight-1 and weight-2 flows take up to 2.1
-and 1.6 times their shares, while the weight-4 flow gets 0.71 to 0.81 of its
-own. Over the 60 windows the weight-1 flow is cut 22 to 24 times and the
-weight-5 flow 6 to 8 times.
+The experiments with responsive sources miss the target on every seed. In
+``exp_weighted_halving`` the batch standard deviation of the weight-1 flow
+over the 220 windows is 2.7% to 3.0%, where the sawtooth estimate under
+`Measured span`_ gave 0.07%, so three standard deviations are 8% to 9% and
+the span is shorter than the target needs. Within the eighth
+window after the commit of ``exp_weighted_halving_commit`` they are 15% to
+17%, and over the span of ``exp_weighted_paper`` 12% to 14%. The causes are
+under `Causes of the remaining misses`_. ``exp_weighted_aimd`` met the target
+on seeds 1 and 3 before the changes to the drop rule (4.40% and 3.61%) and
+misses it now. The efficiency of ``exp_sixteen`` fell from 0.9891 to 0.9529
+with the same changes, close to the limit of 0.95, and has not been traced.
 
 The AIMD settings were chosen by comparing the source settings below with
 seed 1 on an earlier fair-share controller. That controller averaged each
@@ -1149,19 +1156,90 @@ reports the throughput of V-WFQ as proportional to the weight and close to that 
 For one UDP flow among fifteen TCP flows (section 3.3.2) it reports the UDP
 flow at about twice its fair share and most TCP flows above 85% of theirs.
 
+Causes of the remaining misses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The misses of the current design were traced on the runs of the table above
+(``+TRACE``, see `Traces`_), and the figures are from
+``scripts/weighted_trace.py`` and the trace files.
+
+``exp_weighted_aimd`` and ``exp_weighted_aimd_commit`` miss because the gate
+of drop_r lets the weight-1 flow take more than its allotment. Over windows
+51 to 60 of ``exp_weighted_aimd`` AR holds at 1.02 times the weight-1 share on
+seeds 2 and 3 and between 0.99 and 1.12 on seed 1, and the weight-1 flow's
+count is 1.24 to 1.38 of its allotment, as it was before the change (1.21 to
+1.31). drop_r now applies only while the flow is over, and 36% to 44% of the
+weight-1 flow's packets arrive while its count is within the elapsed
+allotment. It therefore loses 11% to 17% of its bytes, against a mean
+(R - Aprev)/R of 19% to 28%, and admits 1.10 to 1.15 of its allotment, where
+the earlier rule held it to 0.97 to 0.99. The other flows admit 0.91 to 1.01
+of theirs. The weight-1 flow's throughput per window now swings with a
+standard deviation of 0.18 to 0.25 of its share, against 0.06 to 0.09
+before. Over windows 9 to 18 after the commit of
+``exp_weighted_aimd_commit`` 29% to 38% of its packets are exempt in the same
+way, it loses 10% to 14% of its bytes against a mean (R - Aprev)/R of 15% to
+20%, and admits 1.02 to 1.08 of its allotment (0.97 to 0.99 before). The
+larger swings take the fairness index of single windows below 0.97 (windows
+2, 14 and 15 after the commit on seed 1, and 8, 11 and 18 on seed 3).
+
+``exp_weighted_halving`` misses because AR still climbs below ``QMIN`` and the
+allotments stop binding for the heavier flows. Over windows 41 to 260 the
+averaged depth is below ``QMIN`` 7% to 11% of the time, in 29 to 38 windows.
+The held flag does not stop the rise, because every flow is over at some
+packet in most windows. Each flow has held packets in 116 to 174 of the 220
+windows but a count above its whole-window allotment in only 17 to 81. AR
+rose in 28 to 34 windows, and in those windows the counts of the held flows
+were 0.63 to 1.09 of their allotments on average. AR stands at a median of
+1.23 to 1.53 times the weight-1 share and reaches 1.9 to 2.1. The weight-1
+flow's count is above its allotment in 66 to 81 windows and the weight-5
+flow's in 17 to 19, the weight-1 flow takes 91 to 93 loss events against 21
+to 27, and their windows average 16 to 17 segments against 56 to 65, a ratio
+of 3.3 to 4.0 instead of 5. The weight-1 flow admits 1.19 to 1.26 of its
+share and the weight-5 flow 0.83 to 0.96.
+
+``exp_weighted_halving_commit`` misses because R and C, counted over 2^20
+cycles, no longer follow a flow whose sawtooth repeats about fifteen times in
+that window. In 11 of the 24 windows after the commits of the three seeds the
+weight-1 flow's count passes its whole-window allotment, by 11% to 84%, and
+most of its drops in those windows come from drop_c, which starts only at
+Acur. Before 8 of these windows R was 0.70 to 1.22 of Aprev, where drop_r
+drops few or no packets however far the flow's current rate is above its
+allotment. In the window after such a one drop_r holds the flow near its
+allotment again, so its throughput alternates from window to window, and the
+largest deviation of single windows after the commit ranges from 4% to 68%.
+The weight-5 flow stays at 0.63 to 1.03 of its allotment.
+
+``exp_weighted_paper`` cannot decide, because the weight-5 flow has no loss
+event in the span. After the losses of the first ten windows the queue
+empties, and the averaged depth is below ``QMIN`` in 12 to 18 of the first
+100 windows. The flows are over at some packet in many of these windows with
+counts of only 0.40 to 0.67 of their allotments (the weight-1 flow has held
+packets in 37 to 54 of the first 100 windows and a count above its allotment
+in 3), so AR climbs to 3.30 to 3.75 times the weight-1 share. The queue then
+stays between ``QMIN`` and ``QMAX`` for the rest of the run (averaged depth
+0.73 to 2.23 MB), and AR holds, falling only on seed 2, to 2.10. With every
+allotment at two to four times its share, the weight-4 and weight-5 flows
+never pass their allotments in the span, and the flows share by their own
+dynamics. The weight-1 flow takes 1.36 to 1.60 of its share and the weight-5
+flow 0.67 to 0.87, and the weight-1 flow's throughput per window swings with
+a standard deviation of 1.15 to 1.40 of its share, because the flows send
+their windows in bursts through a queue of up to two windows.
+
 Causes of the weighted misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The misses above were traced on the design before the changes to the drop
-rule, the LFSR and the fair-share rise (``+TRACE``, see `Traces`_), on seeds
-1 to 3 of ``exp_weighted_halving`` and ``exp_weighted_aimd_commit`` and on
-seeds 11 to 40 of ``exp_weighted_line``, with every verdict equal to the
+The design before the changes to the drop rule, the LFSR and the fair-share
+rise missed the weighted target on seven of its nine runs with responsive
+sources, and with line-rate flows on 14 of seeds 11 to 40. Its misses were
+traced (``+TRACE``, see `Traces`_) on seeds 1 to 3 of the 60-window
+``exp_weighted_halving`` and of ``exp_weighted_aimd_commit``, and on seeds 11
+to 40 of the 30-window ``exp_weighted_line``, with every verdict equal to the
 model's. The figures are from ``scripts/weighted_trace.py``. Because every
 allotment is its weight times AR, AR over the weight-1 share is also every
 flow's allotment over its share.
 
-``exp_weighted_halving`` misses because the allotments stop binding and the
-sources then share the link by their own dynamics. Over windows 11 to 60:
+``exp_weighted_halving`` missed because the allotments stopped binding and the
+sources then shared the link by their own dynamics. Over windows 11 to 60:
 
 * After a round of losses the averaged depth falls below ``QMIN`` for 11% to
   16% of the time, in three or four episodes of two to five windows, down to
@@ -1186,8 +1264,8 @@ sources then share the link by their own dynamics. Over windows 11 to 60:
   next window. In its windows with a loss event the weight-1 flow's count is
   0.63 to 0.87 of its allotment on average.
 
-``exp_weighted_aimd_commit`` misses because AR holds above the shares and only
-the weight-1 flow reaches its allotment. Over windows 9 to 18 after the commit
+``exp_weighted_aimd_commit`` missed because AR held above the shares and only
+the weight-1 flow reached its allotment. Over windows 9 to 18 after the commit
 the averaged depth stays between ``QMIN`` and ``QMAX`` (below ``QMIN`` at most
 2% of the time, never above ``QMAX``), and AR holds at 1.01 to 1.22 times
 the weight-1 share. The weight-1 flow admits 0.97 to 0.99 of its allotment,
@@ -1201,7 +1279,7 @@ from one window to the next on average, so the lag of R adds little here. The ex
 allotments over the link goes to it, and it ends 6.8% to 9.5% above its new
 share.
 
-In ``exp_weighted_line`` the weight-1 deficit is a bias, not spread. Over
+In ``exp_weighted_line`` the weight-1 deficit was a bias, not spread. Over
 windows 21 to 30 of seeds 11 to 40 the weight-1 flow ends 3.1% below its
 share on average (standard deviation 3.9% across seeds), the weight-2 flow
 2.4% below, and no flow of any seed is more than 5% above its share. Two

@@ -17,8 +17,12 @@ WEIGHTED_TOLERANCE = 0.05
 COMMIT_WINDOWS = 8
 # figures written by the testbench must agree with the recomputed ones within this
 FIGURE_TOLERANCE = 1e-6
+# experiments of make test; make experiments names its own with --expect
 EXPERIMENTS = ("exp_sixteen", "exp_unresponsive", "exp_weighted", "exp_weighted_line", "exp_commit",
                "exp_weighted_aimd", "exp_weighted_aimd_commit", "exp_weighted_halving")
+WEIGHTED = ("exp_weighted", "exp_weighted_line", "exp_weighted_aimd", "exp_weighted_halving", "exp_weighted_paper",
+            "exp_weighted_halving_commit")
+BATCHES = 10
 KNOWN_FAILURES = pathlib.Path(__file__).resolve().parent.parent / "dv/tests/known_failures.txt"
 
 
@@ -77,16 +81,34 @@ def departures(cycle, length, admit, link):
     return keep, end - service, end
 
 
-def window_rates(setup, cycle, flow, length, admit):
+def interval_rates(setup, cycle, flow, length, admit, intervals):
     link = float(setup["link"])
     keep, start, end = departures(cycle, length, admit, link)
     who = flow[keep]
     n = len(setup["flows"])
     rates = []
-    for a, b in setup["windows"]:
+    for a, b in intervals:
         overlap = np.clip(np.minimum(end, b) - np.maximum(start, a), 0.0, None) * link
         rates.append(np.bincount(who, weights=overlap, minlength=n) / (b - a))
     return np.array(rates)
+
+
+def window_rates(setup, cycle, flow, length, admit):
+    return interval_rates(setup, cycle, flow, length, admit, setup["windows"])
+
+
+def deviation(x, z):
+    return float(np.max(np.abs(x / z - 1.0)))
+
+
+def batch_spread(setup, verdicts, first, last, z):
+    """Standard deviation of the lightest flow's mean throughput over its share, from equal batches of the span."""
+    begin = float(setup["windows"][first][0])
+    step = (float(setup["windows"][last][1]) - begin) / BATCHES
+    edges = [(begin + b * step, begin + (b + 1) * step) for b in range(BATCHES)]
+    k = int(np.argmin([f["weight"] for f in setup["flows"]]))
+    ratio = interval_rates(setup, *verdicts, edges)[:, k] / z[k]
+    return float(np.sqrt(ratio.var(ddof=1) / BATCHES))
 
 
 def span_rate(setup, rates, first, last):
@@ -119,12 +141,14 @@ def evaluate(json_path):
     test = setup["test"]
     nwin = len(setup["windows"])
     commit = int(setup.get("commit_window", -1))
-    first = nwin - int(setup["measured"])
-    x = span_rate(setup, rates, first, nwin - 1)
-    z = ideal(setup, commit >= 0)
+    first, last = nwin - int(setup["measured"]), nwin - 1
+    if "span" in setup:
+        first, last = setup["span"]
+    x = span_rate(setup, rates, first, last)
+    z = ideal(setup, commit >= 0 and first >= commit)
     fi = jain(x, z)
     eff = float(x.sum() / link)
-    result = {"test": test, "seed": setup["seed"], "windows": f"{first + 1}..{nwin}", "jain": fi,
+    result = {"test": test, "seed": setup["seed"], "windows": f"{first + 1}..{last + 1}", "jain": fi,
               "efficiency": eff, "note": "", "ok": True, "target": "reported only",
               "figures": {"jain": fi, "efficiency": eff}}
 
@@ -134,12 +158,25 @@ def evaluate(json_path):
     elif test == "exp_unresponsive":
         cbr = [i for i, f in enumerate(setup["flows"]) if f["kind"] == "cbr"]
         result["note"] = "unresponsive share " + ", ".join(f"{x[i] / z[i]:.3f}" for i in cbr)
-    elif test in ("exp_weighted", "exp_weighted_line", "exp_weighted_aimd", "exp_weighted_halving"):
-        worst = float(np.max(np.abs(x / z - 1.0)))
+    elif test in WEIGHTED:
+        worst = deviation(x, z)
         result["figures"]["deviation"] = worst
         result["target"] = f"every flow within {WEIGHTED_TOLERANCE:.0%} of its weighted share"
         result["note"] = f"largest deviation {worst:.4f}"
+        if "span" in setup:
+            a, b = setup["beside"]
+            beside = deviation(span_rate(setup, rates, a, b), z)
+            spread = batch_spread(setup, (cycle, flow, length, admit), first, last, z)
+            result["figures"]["deviation_beside"] = beside
+            result["figures"]["batch_sd"] = spread
+            result["note"] += f", windows {a + 1}..{b + 1} {beside:.4f}, batch sd {spread:.4f}"
         result["ok"] = worst <= WEIGHTED_TOLERANCE
+        # loss events come from the sources, not the verdicts, so the testbench's count is taken as logged
+        needed = int(setup.get("needed_losses", 0))
+        losses = int(setup.get("figures", {}).get("losses", -1))
+        if needed and losses < needed:
+            result["ok"] = False
+            result["note"] += f"; cannot decide, {losses} loss events of the heaviest flow in the span, {needed} needed"
     elif test == "exp_weighted_aimd_commit":
         worst = float(np.max(np.abs(x / z - 1.0)))
         back, per_window = recovery(setup, rates, commit)
@@ -184,6 +221,8 @@ def main():
     parser.add_argument("--flows", action="store_true", help="print the throughput of every flow")
     parser.add_argument("--known", type=pathlib.Path, default=KNOWN_FAILURES,
                         help="known failures, one test name and reason per line")
+    parser.add_argument("--expect", nargs="+", default=EXPERIMENTS,
+                        help="experiments whose results every folder must hold")
     args = parser.parse_args()
     known = read_known(args.known)
 
@@ -194,7 +233,7 @@ def main():
             files.append(path)
             continue
         found = sorted(path.glob("exp_*.json"))
-        for name in EXPERIMENTS:
+        for name in args.expect:
             if not any(f.name.startswith(name + "_s") for f in found):
                 print(f"{path}: no result of {name}")
                 failed += 1

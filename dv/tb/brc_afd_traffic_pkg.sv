@@ -1,4 +1,5 @@
 package brc_afd_traffic_pkg;
+  import brc_afd_model_pkg::*;
   import brc_afd_tb_pkg::*;
 
   // classes share one file, and base-class hooks leave some arguments unused
@@ -263,19 +264,290 @@ package brc_afd_traffic_pkg;
       sources[i].verdict(cycle, admit, len, depart);
     endfunction
 
-    // bytes of each source that left the queue in cycles [from, to), the drain being a fluid
+    // bytes of each source that left the queue in cycles [from, to), the drain being a fluid; departures
+    // are in order, so the scan starts at the first packet that ends after from
     function void departed(real from, real to, ref real bytes[]);
+      int lo;
+      int hi;
       bytes = new[sources.size()];
       foreach (bytes[i]) bytes[i] = 0.0;
-      foreach (dep_end[k]) begin
+      lo = 0;
+      hi = dep_end.size();
+      while (lo < hi) begin
+        int mid;
+        mid = (lo + hi) / 2;
+        if (dep_end[mid] <= from) lo = mid + 1;
+        else hi = mid;
+      end
+      for (int k = lo; k < dep_end.size(); k++) begin
         real s;
         real e;
         e = dep_end[k];
         s = e - real'(dep_len[k]) / LINK_BYTES;
+        if (s >= to) break;
         if (s < from) s = from;
         if (e > to) e = to;
         if (e > s) bytes[dep_flow[k]] += (e - s) * LINK_BYTES;
       end
+    endfunction
+  endclass
+
+  typedef struct {
+    longint unsigned adm_bytes;
+    longint unsigned drp_bytes;
+    longint unsigned adm_pkts;
+    longint unsigned drp_pkts;
+    longint unsigned held_pkts;
+    longint unsigned r_only_drops;
+    longint unsigned c_drops;
+    real             admit_expect;
+    real             admit_var;
+  } afd_trace_flow_t;
+
+  typedef struct {
+    longint unsigned start;
+    longint unsigned length;
+    longint unsigned ar_end;
+    longint unsigned ar_min;
+    longint unsigned ar_max;
+    real             ar_mean;
+    int unsigned     ar_rises;
+    int unsigned     ar_falls;
+    longint unsigned avg_min;
+    longint unsigned avg_max;
+    real             avg_mean;
+    real             below_qmin;
+    real             above_qmax;
+    real             depth_mean;
+    longint unsigned depth_max;
+    longint unsigned qmin;
+    longint unsigned qmax;
+  } afd_trace_window_t;
+
+  // A descriptor is dropped on C or on R when u is below a threshold of its counts, so its chance of
+  // admission for a uniform u is what lies at or above the larger threshold.
+  function automatic longint unsigned drop_threshold(bit [27:0] count, bit [27:0] allot);
+    longint unsigned keep;
+    if (count == 0) return 0;
+    keep = (64'(allot) << 16) / 64'(count);
+    return (keep >= 65536) ? 0 : 65536 - keep;
+  endfunction
+
+  function automatic longint unsigned r_threshold(brc_afd_verdict_t v);
+    if (!v.over && !(64'(v.r) > 2 * 64'(v.aprev))) return 0;
+    return drop_threshold(v.r, v.aprev);
+  endfunction
+
+  function automatic real admit_chance(brc_afd_verdict_t v);
+    longint unsigned thr_r;
+    longint unsigned thr_c;
+    thr_r = r_threshold(v);
+    thr_c = drop_threshold(v.c, v.acur);
+    return real'(65536 - ((thr_r > thr_c) ? thr_r : thr_c)) / 65536.0;
+  endfunction
+
+  // Per-window trace of the class and of every flow of an experiment. Counts, AR and the averaged
+  // depth are read from the reference model, which predicts the block bit-exactly.
+  class brc_afd_trace extends brc_afd_observer;
+    brc_afd_env        env;
+    brc_afd_merge_stim merge;
+    string             path;
+    int unsigned       cls;
+    int                base;
+    afd_trace_window_t windows[$];
+    afd_trace_flow_t   flows[$];
+    longint unsigned   count[$];
+    real               weight[$];
+    longint unsigned   allot[$];
+    int unsigned       cuts[$];
+    real               cwnd_end[$];
+    real               cwnd_peak[$];
+
+    // running window
+    longint unsigned   cycles;
+    longint unsigned   below;
+    longint unsigned   above;
+    real               ar_sum;
+    real               avg_sum;
+    real               depth_sum;
+    afd_trace_window_t now;
+    longint unsigned   ar_last;
+    int unsigned       cuts_last[];
+    real               peak[];
+
+    function new(brc_afd_env trace_env, brc_afd_merge_stim trace_merge, int unsigned trace_class,
+                 string trace_path);
+      env = trace_env;
+      merge = trace_merge;
+      cls = trace_class;
+      path = trace_path;
+      base = env.boundaries.size();
+      cuts_last = new[merge.sources.size()];
+      peak = new[merge.sources.size()];
+      ar_last = 64'(env.model.get_ar(cls));
+      restart();
+    endfunction
+
+    function void restart();
+      cycles = 0;
+      below = 0;
+      above = 0;
+      ar_sum = 0.0;
+      avg_sum = 0.0;
+      depth_sum = 0.0;
+      now = '{default: 0};
+      now.ar_min = '1;
+      now.avg_min = '1;
+      foreach (peak[i]) peak[i] = 0.0;
+    endfunction
+
+    function afd_trace_flow_t slot(int w, int i);
+      afd_trace_flow_t empty;
+      empty = '{default: 0};
+      while (flows.size() < (w + 1) * merge.sources.size()) flows.push_back(empty);
+      return flows[w*merge.sources.size()+i];
+    endfunction
+
+    virtual function void on_cycle(longint unsigned cycle);
+      longint unsigned ar;
+      longint unsigned avg;
+      longint unsigned depth;
+      brc_afd_aimd_source aimd;
+
+      ar = 64'(env.model.get_ar(cls));
+      avg = env.model.fs_avg[cls] >> 16;
+      depth = env.queue.depth[cls];
+      cycles++;
+      ar_sum += real'(ar);
+      avg_sum += real'(avg);
+      depth_sum += real'(depth);
+      if (ar > ar_last) now.ar_rises++;
+      if (ar < ar_last) now.ar_falls++;
+      ar_last = ar;
+      if (ar < now.ar_min) now.ar_min = ar;
+      if (ar > now.ar_max) now.ar_max = ar;
+      if (avg < now.avg_min) now.avg_min = avg;
+      if (avg > now.avg_max) now.avg_max = avg;
+      if (avg < 64'(env.model.bk_qmin[env.model.act][cls])) below++;
+      if (avg >= 64'(env.model.bk_qmax[env.model.act][cls])) above++;
+      if (depth > now.depth_max) now.depth_max = depth;
+      foreach (merge.sources[i])
+        if ($cast(aimd, merge.sources[i]) && aimd.cwnd > peak[i]) peak[i] = aimd.cwnd;
+
+      // the window ends with this cycle; its counts are the model's Cprev from here on
+      if (env.boundaries.size() > base && env.boundaries[env.boundaries.size()-1] == cycle) begin
+        int w;
+        w = env.boundaries.size() - 1 - base;
+        now.start = env.boundaries[env.boundaries.size()-2] + 1;
+        now.length = cycle + 1 - now.start;
+        now.ar_end = ar;
+        now.ar_mean = ar_sum / real'(cycles);
+        now.avg_mean = avg_sum / real'(cycles);
+        now.below_qmin = real'(below) / real'(cycles);
+        now.above_qmax = real'(above) / real'(cycles);
+        now.depth_mean = depth_sum / real'(cycles);
+        now.qmin = 64'(env.model.bk_qmin[env.model.act][cls]);
+        now.qmax = 64'(env.model.bk_qmax[env.model.act][cls]);
+        if (w >= 0) begin
+          windows.push_back(now);
+          foreach (merge.sources[i]) begin
+            bit live;
+            bit pinned;
+            bit [2:0] entry_cls;
+            bit [3:0] prof;
+            bit [51:0] tag;
+            bit [27:0] ct;
+            bit [27:0] cprev;
+            longint unsigned a14;
+            int idx;
+            prof = 0;
+            cprev = 0;
+            idx = env.model.find_flow(merge.sources[i].sig, merge.sources[i].cls);
+            if (idx >= 0) env.model.get_entry(14'(idx), live, pinned, entry_cls, prof, tag, ct, cprev);
+            a14 = (64'(env.model.bk_weight[env.model.act][prof]) * ar) >> 11;
+            if (a14 < 64'(env.model.bk_floor[env.model.act][prof])) a14 = 64'(env.model.bk_floor[env.model.act][prof]);
+            count.push_back(64'(cprev));
+            weight.push_back(real'(env.model.bk_weight[env.model.act][prof]) / 256.0);
+            allot.push_back(a14);
+            cuts.push_back(0);
+            cwnd_end.push_back(0.0);
+            cwnd_peak.push_back(peak[i]);
+            if ($cast(aimd, merge.sources[i])) begin
+              cuts[cuts.size()-1] = aimd.cuts - cuts_last[i];
+              cuts_last[i] = aimd.cuts;
+              cwnd_end[cwnd_end.size()-1] = aimd.cwnd;
+            end
+          end
+        end
+        restart();
+      end
+    endfunction
+
+    virtual function void on_verdict(afd_acc_t d, brc_afd_verdict_t v, bit admit);
+      int n;
+      int w;
+      int i;
+      real chance;
+      afd_trace_flow_t f;
+      if (!merge.index_of.exists({d.cls, d.sig})) return;
+      i = merge.index_of[{d.cls, d.sig}];
+      n = env.boundaries.size();
+      while (n > 0 && env.boundaries[n-1] >= d.cycle) n--;
+      w = n - base;
+      if (w < 0) return;
+      f = slot(w, i);
+      chance = admit_chance(v);
+      f.admit_expect += chance;
+      f.admit_var += chance * (1.0 - chance);
+      if (v.hold) f.held_pkts++;
+      if (admit) begin
+        f.adm_bytes += 64'(d.len);
+        f.adm_pkts++;
+      end else begin
+        f.drp_bytes += 64'(d.len);
+        f.drp_pkts++;
+        if (64'(v.u) < drop_threshold(v.c, v.acur)) f.c_drops++;
+        else f.r_only_drops++;
+      end
+      flows[w*merge.sources.size()+i] = f;
+    endfunction
+
+    // One row per window and flow. R is the count of the window before, C the count of the window,
+    // both from the model; ar and allot are in bytes per 2^14 cycles at the end of the window.
+    virtual function void finish();
+      int fd;
+      int n;
+      n = merge.sources.size();
+      fd = $fopen(path, "w");
+      if (fd == 0) begin
+        env.error($sformatf("cannot open the trace %s", path));
+        return;
+      end
+      $fdisplay(fd, "%s", {"window,start,length,ar,ar_min,ar_max,ar_mean,ar_rises,ar_falls,avg_min,avg_mean,",
+                     "avg_max,below_qmin,above_qmax,depth_mean,depth_max,qmin,qmax,flow,weight,r,c,allot,",
+                     "adm_bytes,drp_bytes,adm_pkts,drp_pkts,held_pkts,r_only_drops,c_drops,admit_expect,admit_var,",
+                     "cuts,cwnd,cwnd_peak"});
+      foreach (windows[w]) begin
+        afd_trace_window_t x;
+        x = windows[w];
+        for (int i = 0; i < n; i++) begin
+          afd_trace_flow_t f;
+          longint unsigned r;
+          f = slot(w, i);
+          r = (w == 0) ? 0 : count[(w-1)*n+i];
+          if (count[w*n+i] != f.adm_bytes + f.drp_bytes)
+            env.error($sformatf("trace: flow %s counted %0d bytes in window %0d, verdicts carry %0d",
+                                merge.sources[i].name, count[w*n+i], w + 1, f.adm_bytes + f.drp_bytes));
+          $fdisplay(fd, "%0d,%0d,%0d,%.3f,%.3f,%.3f,%.3f,%0d,%0d,%0d,%.1f,%0d,%.4f,%.4f,%.1f,%0d,%0d,%0d,%s,%.3f,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%.3f,%.3f,%0d,%.0f,%.0f",
+                    w + 1, x.start, x.length, real'(x.ar_end) / 8.0, real'(x.ar_min) / 8.0,
+                    real'(x.ar_max) / 8.0, x.ar_mean / 8.0, x.ar_rises, x.ar_falls, x.avg_min, x.avg_mean,
+                    x.avg_max, x.below_qmin, x.above_qmax, x.depth_mean, x.depth_max, x.qmin, x.qmax,
+                    merge.sources[i].name, weight[w*n+i], r, count[w*n+i], allot[w*n+i],
+                    f.adm_bytes, f.drp_bytes, f.adm_pkts, f.drp_pkts, f.held_pkts, f.r_only_drops, f.c_drops,
+                    f.admit_expect, f.admit_var, cuts[w*n+i], cwnd_end[w*n+i], cwnd_peak[w*n+i]);
+        end
+      end
+      $fclose(fd);
     endfunction
   endclass
 
@@ -367,8 +639,16 @@ package brc_afd_traffic_pkg;
     string             log_dir = ".";
     int                commit_window = -1;
     real               weight_after[];
+    // measured span and the figure beside it, windows counted from 0, and the loss events of the
+    // heaviest flow that the span must hold to decide the target
+    int                span_first = -1;
+    int                span_last;
+    int                beside_first;
+    int                beside_last;
+    int unsigned       needed_losses;
     // figures of the run, written to the setup file for the offline cross-check
     real               figures[string];
+    brc_afd_trace      trace;
 
     function new(string test_name);
       super.new(test_name);
@@ -426,6 +706,7 @@ package brc_afd_traffic_pkg;
     // settings, commit, flows, then traffic from the first window of the new generation
     virtual task body();
       string path;
+      string trace_path;
       rng = new(seed * 7 + 3);
       void'($value$plusargs("LOGDIR=%s", log_dir));
       path = $sformatf("%s/%s_s%0d", log_dir, name, seed);
@@ -448,6 +729,10 @@ package brc_afd_traffic_pkg;
         if ($cast(aimd, merge.sources[i])) aimd.paced_at += traffic_start;
       end
 
+      if ($value$plusargs("TRACE=%s", trace_path)) begin
+        trace = new(env, merge, traffic_class, trace_path);
+        env.observer = trace;
+      end
       merge.open_log({path, ".csv"});
       merge.enabled = 1;
       set_stim(merge);
@@ -542,6 +827,11 @@ package brc_afd_traffic_pkg;
       $fdisplay(fd, "  \"seed\": %0d,", seed);
       $fdisplay(fd, "  \"link\": %.9f,", LINK_BYTES);
       $fdisplay(fd, "  \"measured\": %0d,", measured);
+      if (span_first >= 0) begin
+        $fdisplay(fd, "  \"span\": [%0d, %0d],", span_first, span_last);
+        $fdisplay(fd, "  \"beside\": [%0d, %0d],", beside_first, beside_last);
+        $fdisplay(fd, "  \"needed_losses\": %0d,", needed_losses);
+      end
       $fdisplay(fd, "  \"commit_window\": %0d,", commit_window);
       $fwrite(fd, "  \"figures\": {");
       more = 0;
@@ -642,13 +932,20 @@ package brc_afd_traffic_pkg;
   // Section 3.3.3: five flows weighted 1:2:3:4:5, each offering twice its weighted share. Small packets
   // keep the sampling error of random dropping over ten windows (1.3% for the weight-1 flow) well inside
   // the 5% tolerance. The line variant sends 1500-byte packets at the line rate from every flow, where
-  // that error is about 4.4%.
+  // that error is 14.0% per window, so it measures 200 windows.
   class exp_weighted extends brc_afd_exp;
     bit line;
 
     function new(string name = "exp_weighted", bit line = 0);
       super.new(name);
       this.line = line;
+      if (line) begin
+        windows = 220;
+        span_first = 20;
+        span_last = 219;
+        beside_first = 210;
+        beside_last = 219;
+      end
     endfunction
 
     virtual task write_profiles();
@@ -704,9 +1001,92 @@ package brc_afd_traffic_pkg;
       check(worst <= 0.05, $sformatf("a flow is %.2f%% from its weighted share, above 5%%", worst * 100.0));
     endfunction
 
+    function int lightest();
+      int k;
+      k = 0;
+      foreach (merge.sources[i]) if (merge.sources[i].weight < merge.sources[k].weight) k = i;
+      return k;
+    endfunction
+
+    function int heaviest();
+      int k;
+      k = 0;
+      foreach (merge.sources[i]) if (merge.sources[i].weight > merge.sources[k].weight) k = i;
+      return k;
+    endfunction
+
+    // standard deviation of the lightest flow's mean throughput over its share, from ten equal batches
+    function real batch_spread(bit after);
+      real z[];
+      real bytes[];
+      real ratio[10];
+      real from;
+      real step;
+      real mean;
+      real sum;
+      int  k;
+      k = lightest();
+      ideal(after, z);
+      from = real'(window_start(64'(span_first)));
+      step = (real'(window_end(64'(span_last))) - from) / 10.0;
+      mean = 0.0;
+      foreach (ratio[b]) begin
+        merge.departed(from + real'(b) * step, from + real'(b + 1) * step, bytes);
+        ratio[b] = bytes[k] / step / z[k];
+        mean += ratio[b] / 10.0;
+      end
+      sum = 0.0;
+      foreach (ratio[b]) sum += (ratio[b] - mean) * (ratio[b] - mean);
+      return $sqrt(sum / 9.0 / 10.0);
+    endfunction
+
+    virtual function int unsigned losses(int first, int last, int source);
+      return 0;
+    endfunction
+
+    // the target over the measured span, the figure beside it, and whether the span can decide
+    function void check_span();
+      real x[];
+      real z[];
+      real worst;
+      real beside;
+      real spread;
+      bit  after;
+      after = commit_window >= 0 && span_first >= commit_window;
+      throughput(64'(beside_first), 64'(beside_last), x);
+      ideal(after, z);
+      beside = largest_deviation(x, z);
+      throughput(64'(span_first), 64'(span_last), x);
+      ideal(after, z);
+      print_flows(x, z);
+      worst = largest_deviation(x, z);
+      spread = batch_spread(after);
+      figures["jain"] = jain_index(x, z);
+      figures["efficiency"] = efficiency(x);
+      figures["deviation"] = worst;
+      figures["deviation_beside"] = beside;
+      figures["batch_sd"] = spread;
+      $display("EXP %s windows %0d..%0d jain %.4f efficiency %.4f largest deviation from the weighted share %.4f",
+               name, span_first + 1, span_last + 1, figures["jain"], figures["efficiency"], worst);
+      $display("EXP %s beside: windows %0d..%0d largest deviation %.4f; batch standard deviation of %s %.4f",
+               name, beside_first + 1, beside_last + 1, beside, merge.sources[lightest()].name, spread);
+      if (needed_losses != 0) begin
+        int unsigned n;
+        n = losses(span_first, span_last, heaviest());
+        figures["losses"] = real'(n);
+        $display("EXP %s loss events of %s in the span %0d, %0d needed", name, merge.sources[heaviest()].name, n,
+                 needed_losses);
+        if (n < needed_losses)
+          fail($sformatf("the span holds %0d loss events of %s, fewer than the %0d it needs to decide the target",
+                         n, merge.sources[heaviest()].name, needed_losses));
+      end
+      check(worst <= 0.05, $sformatf("a flow is %.2f%% from its weighted share, above 5%%", worst * 100.0));
+    endfunction
+
     virtual task run_traffic();
       wait_windows(64'(windows));
-      check_weighted();
+      if (span_first >= 0) check_span();
+      else check_weighted();
     endtask
   endclass
 
@@ -719,8 +1099,12 @@ package brc_afd_traffic_pkg;
     longint unsigned reaction_delay = 16384;
     real             segments_per_round_trip = 8.0;
     real             kept_on_loss = 0.98;
+    // bytes beyond the bandwidth-delay product in the starting windows
+    real             start_extra;
     // fair share of the class at the end of every window, in bytes per cycle
     real             ar_trace[$];
+    // loss events of every source by the end of every window
+    int unsigned     cut_trace[$];
 
     function new(string name = "exp_weighted_aimd");
       super.new(name);
@@ -737,7 +1121,7 @@ package brc_afd_traffic_pkg;
       for (int i = 1; i <= 5; i++) begin
         brc_afd_aimd_source s;
         int unsigned        start_segments;
-        start_segments = int'(real'(i) * LINK_BYTES * real'(reaction_delay) / (15.0 * real'(segment)));
+        start_segments = int'(real'(i) * (LINK_BYTES * real'(reaction_delay) + start_extra) / (15.0 * real'(segment)));
         s = new($sformatf("w%0d", i), rng.next64(), 3'(traffic_class), segment, reaction_delay, start_segments,
                 random_phase(real'(segment)));
         tune(s);
@@ -753,8 +1137,18 @@ package brc_afd_traffic_pkg;
       for (int unsigned w = 32'(ar_trace.size()); w < n; w++) begin
         wait_windows(64'(w) + 1);
         ar_trace.push_back(real'(env.model.get_ar(traffic_class)) / (8.0 * 16384.0));
+        foreach (merge.sources[i]) begin
+          brc_afd_aimd_source a;
+          cut_trace.push_back($cast(a, merge.sources[i]) ? a.cuts : 0);
+        end
       end
     endtask
+
+    virtual function int unsigned losses(int first, int last, int source);
+      int n;
+      n = merge.sources.size();
+      return cut_trace[last*n+source] - ((first == 0) ? 0 : cut_trace[(first-1)*n+source]);
+    endfunction
 
     // throughput of every flow over its share in each window, and AR over the share of weight 1
     function void print_windows();
@@ -794,18 +1188,101 @@ package brc_afd_traffic_pkg;
 
   // The weighted AIMD flows with the testbench's default source, which halves its window once per loss
   // event and adds one segment per round trip. A 1,500-byte segment and a reaction delay of 2,048 cycles
-  // give round trips of about 3,000 to 6,000 cycles with the queue between QMIN and QMAX, so the weight-5
-  // flow climbs back from a halving in about nine windows and the weight-1 flow in about two, and every
-  // flow goes through several cycles in the 60 windows.
+  // give round trips of about 3,000 to 6,000 cycles with the queue between QMIN and QMAX. The span of 220
+  // windows holds ten halving cycles of the weight-5 flow at the longer round trip.
   class exp_weighted_halving extends exp_weighted_aimd;
-    function new();
-      super.new("exp_weighted_halving");
+    function new(string name = "exp_weighted_halving");
+      super.new(name);
       segment = 1500;
       reaction_delay = 2048;
+      windows = 260;
+      span_first = 40;
+      span_last = 259;
+      beside_first = 250;
+      beside_last = 259;
+      needed_losses = 10;
     endfunction
 
     virtual function void tune(brc_afd_aimd_source s);
     endfunction
+
+    virtual task run_traffic();
+      follow_windows(windows);
+      print_windows();
+      print_sources();
+      check_span();
+    endtask
+  endclass
+
+  // The third experiment of the paper at its proportions: QMAX and QMIN are 2.097 and 0.131 windows of
+  // bytes at the line rate, the reaction delay is half a window, and 600 windows stand for its 30 s. The
+  // sources have no slow start, so their starting windows also hold QMAX.
+  class exp_weighted_paper extends exp_weighted_halving;
+    function new();
+      super.new("exp_weighted_paper");
+      reaction_delay = 8192;
+      windows = 600;
+      span_first = 100;
+      span_last = 599;
+      beside_first = 590;
+      beside_last = 599;
+      needed_losses = 3;
+      ctrl.qmin = 139_810;
+      ctrl.qmax = 2_236_962;
+      start_extra = real'(ctrl.qmax);
+    endfunction
+  endclass
+
+  // The halving flows under a commit that raises T_w from 2^14 to 2^20 after 40 windows. The eighth window
+  // of 2^20 after the commit decides, and it holds three weight-5 halving cycles at the longer round trip.
+  class exp_weighted_halving_commit extends exp_weighted_halving;
+    int unsigned old_windows = 40;
+    int unsigned new_windows = 8;
+    int unsigned k_after = 20;
+
+    function new();
+      super.new("exp_weighted_halving_commit");
+      windows = old_windows + new_windows;
+      span_first = int'(windows) - 1;
+      span_last = int'(windows) - 1;
+      beside_first = int'(old_windows);
+      beside_last = int'(windows) - 1;
+      needed_losses = 3;
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 65_536 + 64'(old_windows) * (64'd1 << ctrl.k) + 64'(new_windows) * (64'd1 << k_after) + 60_000;
+    endfunction
+
+    virtual function void build_sources();
+      super.build_sources();
+      weight_after = new[5];
+      foreach (weight_after[i]) weight_after[i] = real'(i + 1);
+    endfunction
+
+    virtual task run_traffic();
+      real x[];
+      real z[];
+
+      // commit requested early in the last old window, carried out at its boundary
+      follow_windows(old_windows - 1);
+      wait_cycles(4000);
+      set_window(k_after);
+      write_expect(TB_COMMIT, 1);
+      follow_windows(old_windows);
+      check(env.win_k == k_after, "commit not carried out at the expected boundary");
+      commit_window = int'(old_windows);
+      follow_windows(windows);
+      print_windows();
+      print_sources();
+      for (int w = commit_window; w < int'(windows); w++) begin
+        throughput(64'(w), 64'(w), x);
+        ideal(1, z);
+        $display("EXP %s window %0d after the commit: largest deviation %.4f", name, w + 1 - commit_window,
+                 largest_deviation(x, z));
+      end
+      check_span();
+    endtask
   endclass
 
   // The weighted AIMD load under a commit that lowers the weight of flow 5 to 4 and raises T_w to 2^15.
@@ -958,6 +1435,8 @@ package brc_afd_traffic_pkg;
     exp_weighted_aimd        t_weighted_aimd;
     exp_weighted_aimd_commit t_weighted_aimd_commit;
     exp_weighted_halving     t_weighted_halving;
+    exp_weighted_paper       t_weighted_paper;
+    exp_weighted_halving_commit t_weighted_halving_commit;
     case (name)
       "exp_sixteen": begin
         t_sixteen = new();
@@ -990,6 +1469,14 @@ package brc_afd_traffic_pkg;
       "exp_weighted_halving": begin
         t_weighted_halving = new();
         return t_weighted_halving;
+      end
+      "exp_weighted_paper": begin
+        t_weighted_paper = new();
+        return t_weighted_paper;
+      end
+      "exp_weighted_halving_commit": begin
+        t_weighted_halving_commit = new();
+        return t_weighted_halving_commit;
       end
       default: return null;
     endcase

@@ -831,19 +831,31 @@ package brc_afd_tests_pkg;
     endtask
   endclass
 
-  // AR falls to ARMIN under a saturated queue and climbs back to ARMAX
+  // AR falls to ARMIN under a saturated queue; once the queue empties it climbs back to ARMAX in
+  // classes 0 to 3, each with a held flow, and in the idle classes 4 to 7 after their seen flags clear
   class test_ar_recover extends brc_afd_test;
     function new();
       super.new("ar_recover");
     endfunction
 
     virtual function longint unsigned budget();
-      return 100_000;
+      return 115_000;
     endfunction
 
+    task expect_ar(bit [7:0] at_max, string when);
+      bit [31:0] ar;
+      bit [31:0] exp;
+      for (int c = 0; c < 8; c++) begin
+        exp = at_max[c] ? 32'(TB_ARMAX_RESET) : 32'(TB_ARMIN_RESET);
+        read_reg(TB_AR_STATUS + 12'(4 * c), ar);
+        check(ar == exp, $sformatf("AR of class %0d 0x%06h %s, expected 0x%06h", c, ar, when, exp));
+      end
+    endtask
+
     virtual task body();
-      brc_afd_stim_pool        pool;
-      bit               [31:0] ar;
+      brc_afd_stim_pool pool;
+      brc_afd_stim_pool held;
+      longint unsigned  last_seen;
       pool = new(seed);
       pool.add_random_flows(400);
       pool.load = 30;
@@ -855,18 +867,29 @@ package brc_afd_tests_pkg;
         env.q_force_value[c] = 24'hff_ffff;
       end
       wait_cycles(6000);
-      for (int c = 0; c < 8; c++) begin
-        read_reg(TB_AR_STATUS + 12'(4 * c), ar);
-        check(ar == 32'(TB_ARMIN_RESET), $sformatf(
-              "AR of class %0d 0x%06h under a saturated queue", c, ar));
-      end
+      expect_ar(8'h00, "under a saturated queue");
+
+      // every descriptor of these flows exceeds the elapsed allotment even at ARMAX, so each of
+      // classes 0 to 3 has a held descriptor in every update period, and classes 4 to 7 go idle
+      held = new(seed + 1);
+      for (int c = 0; c < 4; c++) held.add_flow(held.rng.next64(), 3'(c));
+      held.order = POOL_ROUND_ROBIN;
+      held.len_min = 9000;
+      held.len_max = 16383;
+      set_stim(held);
       foreach (env.q_force[c]) env.q_force_value[c] = 0;
-      wait_cycles(9000);
-      for (int c = 0; c < 8; c++) begin
-        read_reg(TB_AR_STATUS + 12'(4 * c), ar);
-        check(ar == 32'(TB_ARMAX_RESET), $sformatf(
-              "AR of class %0d 0x%06h after the queue emptied", c, ar));
-      end
+      wait_cycles(20);
+      last_seen = window_index();
+      wait_cycles(8980);
+      expect_ar(8'h0f, "after the queue emptied");
+
+      // the seen flags of classes 4 to 7 clear at the second boundary after their last descriptor
+      wait_window(last_seen + 1);
+      wait_until(env.next_boundary() - 200);
+      expect_ar(8'h0f, "in the window after the last descriptor of classes 4 to 7");
+      wait_window(last_seen + 2);
+      wait_cycles(4000);
+      expect_ar(8'hff, "a window after the last descriptor of classes 4 to 7");
       foreach (env.q_force[c]) env.q_force[c] = 0;
       wait_cycles(1000);
     endtask
@@ -947,13 +970,24 @@ package brc_afd_tests_pkg;
       pool.add_random_flows(600);
       pool.load = 50;
       set_stim(pool);
+
+      // an empty queue from T0 never reaches QMAX, so AR of classes 4 to 7 stays at ARMAX
+      for (int c = 4; c < 8; c++) begin
+        env.q_force[c] = 1;
+        env.q_force_value[c] = 24'h00_0000;
+      end
       start(14, 16);
       wait_window(1);
-      foreach (env.q_force[c]) begin
+      for (int c = 0; c < 4; c++) begin
         env.q_force[c] = 1;
-        env.q_force_value[c] = (c < 4) ? 24'h80_0000 : 24'h00_0000;
+        env.q_force_value[c] = 24'h80_0000;
       end
       wait_cycles(6000);
+      for (int c = 4; c < 8; c++) begin
+        read_reg(TB_AR_STATUS + 12'(4 * c), ar);
+        check(ar == 32'(TB_ARMAX_RESET), $sformatf(
+              "AR of class %0d 0x%06h before the commit, expected ARMAX", c, ar));
+      end
       for (int c = 0; c < 4; c++) write_expect(cls_reg(c, TB_CLS_ARMIN), 32'h00_1000);
       for (int c = 4; c < 8; c++) write_expect(cls_reg(c, TB_CLS_ARMAX), 32'h10_0000);
       write_expect(cls_reg(0, TB_CLS_ARMAX), 32'h00_0800);
@@ -1089,7 +1123,7 @@ package brc_afd_tests_pkg;
           12'h0bc,
           12'h0e0,
           12'h0fc,
-          12'h108,
+          12'h10c,
           12'h1fc,
           12'h214,
           12'h218,
@@ -1122,6 +1156,7 @@ package brc_afd_tests_pkg;
       for (int c = 0; c < 8; c++) read_expect(TB_AR_STATUS + 12'(4 * c), 32'(TB_ARMAX_RESET));
       read_expect(TB_WIN_CFG, 16);
       read_expect(TB_TUPD_CFG, 1024);
+      read_expect(TB_WIN_ALLOW, 32'(TB_WIN_ALLOW_RESET));
       for (int c = 0; c < 8; c++) begin
         read_expect(cls_reg(c, TB_CLS_QMIN), 32'h4000);
         read_expect(cls_reg(c, TB_CLS_QMAX), 32'h1_0000);
@@ -1166,7 +1201,10 @@ package brc_afd_tests_pkg;
       write_expect(TB_TUPD_CFG, 8, 0);
       read_expect(TB_TUPD_CFG, 8);
       write_expect(TB_LFSR_SEED, 0, 1);
+      write_expect(TB_LFSR_SEED, 32'h8000_0000, 1);
       read_expect(TB_LFSR_SEED, 32'h3333);
+      write_expect(TB_WIN_ALLOW, 32'hffff_ffff, 0);
+      read_expect(TB_WIN_ALLOW, 32'h3fff);
       write_expect(TB_AGE_LIMIT, 1, 1);
       write_expect(TB_AGE_LIMIT, 0, 1);
       if (TB_AGE_MAX < 255) write_expect(TB_AGE_LIMIT, TB_AGE_MAX + 1, 1);
@@ -1194,10 +1232,12 @@ package brc_afd_tests_pkg;
       write_expect(TB_COMMIT, 1, 1);
       write_expect(TB_WIN_CFG, 15, 1);
       write_expect(TB_TUPD_CFG, 100, 1);
+      write_expect(TB_WIN_ALLOW, 100, 1);
       write_expect(cls_reg(3, TB_CLS_QMAX), 100, 1);
       write_expect(prof_reg(9, 1), 100, 1);
       read_expect(TB_STATUS, 2, 2);
       read_expect(TB_WIN_CFG, 14);
+      read_expect(TB_WIN_ALLOW, 32'h3fff);
 
       // static registers stay writable while pending
       write_expect(TB_LFSR_SEED, 32'h0001);
