@@ -254,8 +254,7 @@ An operation started in cycle t carries the following values of cycle t:
   same cycle;
 * the default profile and the shared profile of its class from the active
   bank;
-* for a descriptor, the LFSR sample u (see `LFSR`_) and the window
-  fraction f (see `Rate metering`_).
+* for a descriptor, the LFSR sample u (see `LFSR`_).
 
 Slots
 ~~~~~
@@ -518,10 +517,6 @@ An operation is stamped with ``kc = k - 14`` of its window and
 R = cprev is the count of the previous window and C = ct the count of the
 current window, both after the update of the descriptor.
 
-The window fraction of a descriptor is ``f = p >> (k - 8)``, where p is the
-window counter in the cycle the descriptor is accepted and k = 14 + kc. It
-runs from 0 to 255 over every window, whatever its length.
-
 Fair share
 ----------
 
@@ -544,9 +539,9 @@ average follows a step of the depth with a time constant of 8 x 2^s cycles.
 avg, q and the update counter are zero in T0, and AR is the reset value of
 ``ARMAX``.
 
-The update counter u counts cycles. With N the active ``TUPD_CFG`` (at
-least 8), a cycle in which u = N - 1 is an update cycle. After an update
-cycle, and after a commit cycle, u restarts at zero. Each class has a step
+The update counter m counts cycles. With N the active ``TUPD_CFG`` (at
+least 8), a cycle in which m = N - 1 is an update cycle. After an update
+cycle, and after a commit cycle, m restarts at zero. Each class has a step
 flag, which is clear in T0 and is set at the end of every update cycle. A
 class steps in the cycle in which it is visited with its flag set, and its
 flag is then cleared at the end of that cycle unless that cycle is itself an
@@ -559,8 +554,7 @@ cycle t, with ``a = avg_c(t) >> 16``::
     otherwise                       :  AR' = AR
 
 AR' is computed without overflow, on 25 bits, and the clamp below brings it
-back to 24 bits.
-QMIN, QMAX and the shifts are those of class c in the bank active in cycle
+back to 24 bits. QMIN, QMAX and the shifts are those of class c in the bank active in cycle
 t. H_c and S_c are the held and seen flags of class c in cycle t.
 
 H_c and S_c let AR rise below QMIN only while a flow of the class is held
@@ -574,15 +568,15 @@ sets H_c of its class at the end of cycle t+12. H_c is cleared at the end of
 every cycle in which class c steps, unless a descriptor sets it at the end of
 that same cycle, so a flag set in a step cycle is first seen at the next
 step. Descriptors accepted up to 20 cycles before a step can therefore
-count for it with t_update = 8, and an AR that stops binding can rise by one
-more increment.
+count for it, and an AR that has just stopped binding can still rise by up
+to two more increments with ``TUPD_CFG`` below 13, and by one otherwise.
 
 S_c records traffic over whole windows. Each class has two bits, cur_c and
 prev_c, and S_c = cur_c or prev_c. Every descriptor accepted in cycle t sets
 cur_c of its class at the end of cycle t+12. At the end of a boundary cycle,
 prev_c takes cur_c, including a set in that cycle, and cur_c is cleared. S_c
 is therefore clear only after a whole window without a descriptor of the
-class.
+class, counted 12 cycles late, or before the first descriptor after reset.
 
 H_c, cur_c and prev_c are clear in T0, and a commit does not change them.
 
@@ -603,67 +597,39 @@ Drop decision
 
 The profile of the verdict (see `Descriptor`_) selects a weight W (16 bits,
 unsigned, 8 fraction bits) and a floor F (21 bits, bytes per 2^14 cycles)
-from the operation's stamped bank. ALLOW is the ``WIN_ALLOW`` value of the
-stamped bank. With the stamped AR, kc, kp and u, and the window fraction f
-of the descriptor::
+from the operation's stamped bank. With the stamped AR, kc, kp and u::
 
     A14    = max((W * AR) >> 11, F)
     Aprev  = min(A14 << kp, 2^28 - 1)
     Acur   = min(A14 << kc, 2^28 - 1)
-    ARel   = (AR * (f + 1)) >> 8
-    Fel    = (F * (f + 1)) >> 8
-    Ael    = min(max((W * ARel) >> 11, Fel) << kc, 2^28 - 1)
-             + min(ALLOW, Acur >> 3)
-    over   = C > min(Ael, Acur)
-    gate   = over  or  R > 2 * Aprev
-    drop_r = gate  and  Aprev * 2^16 < R * (2^16 - u)
+    drop_r = Aprev * 2^16 < R * (2^16 - u)
     drop_c = Acur * 2^16 < C * (2^16 - u)
     admit  = not (drop_r or drop_c)
-    hold   = over  and  W != 0
+    hold   = C > Acur  and  W != 0
 
 All arithmetic is on unsigned integers without overflow, and 2^16 - u is a
 17-bit factor, because u can be zero.
 
 drop_r is the V-WFQ rule with R_i = R against the allotment Aprev, scaled to
 the length of the previous window: the packet is dropped with probability
-(R - Aprev) / R. drop_c applies the same rule, with the same sample, to the
-bytes C seen so far in the current window against the allotment Acur of the
-whole current window, so that a flow that is silent in alternate windows,
-with R of zero, is still dropped once its count passes Acur. Such a flow
-admits about Acur * (1 + ln(C_end / Acur)) bytes in a window in which it
-sends C_end.
-
-Ael is the allotment of the part of the current window that has elapsed,
-rounded up to the next 1/256 of the window, plus an allowance for the first
-packets of a window. The allowance is ALLOW bytes, but at most an eighth of
-Acur, so that small allotments are not swamped by it. The formula, with AR
-and F scaled and truncated separately, is the rule. A flow is over when its
-count C is above Ael, or above Acur when that is smaller.
-
-drop_r applies only while the flow is over, or while R is more than twice
-Aprev. R lags by up to two windows, and a responsive source that has already
-cut its rate would otherwise be dropped for the rest of the window and cut
-again at every loss. A flow far above its share is never exempt, because
-R > 2 * Aprev keeps drop_r on, so the exemption is limited to flows within a
-factor of two of their allotment. The gate is a departure from the V-WFQ
-rule, chosen for responsive sources: a flow with Aprev < R <= 2 * Aprev is
-not dropped by drop_r while its count stays within the elapsed allotment.
-An unresponsive flow at m times its allotment, with 1 < m <= 2, therefore
-admits up to about A * (1 + min(ALLOW, Acur / 8) / Acur) per window. A flow
-whose C has passed Acur is always over. C is a count from the start of the
-window, so bytes sent before a cut keep a flow over for part of the window
-after it.
+(R - Aprev) / R, and never when R is within Aprev. drop_c applies the same
+rule, with the same sample, to the bytes C seen so far in the current window
+against the allotment Acur of the whole current window, so that a flow that
+is silent in alternate windows, with R of zero, is still dropped with
+probability (C - Acur) / C once its count passes Acur. A flow whose R is
+within Aprev and whose C is within Acur is never dropped. Both are counts of
+whole packets, so a flow whose rate is just below its allotment can still
+be dropped in a window that packet boundaries put one packet above it.
 
 The hold bit of a descriptor sets the held flag of its class (see `Fair
-share`_). A flow with a weight of zero is left out, because raising AR frees
-nothing for it.
-
-A flow whose R is within Aprev and whose C is within Acur is never dropped.
-Both counts are per window, so a flow of large packets whose rate is below
-its allotment can still be dropped in a window in which the packet
-boundaries put its count above it. ALLOW takes any value from 0 to 16,383.
-The reset value of 3,000 bytes covers two 1,500-byte packets, and the cap
-of Acur / 8 applies below an allotment of 24,000 bytes.
+share`_). It is 1 when the count of the current window alone already shows
+the flow above its allotment, not the count of the previous window, which
+stays high for a whole window after a responsive source has cut its rate. A
+flow that drop_r still drops on that R while its count stays within Acur
+therefore does not hold AR, and AR stays where it is for up to that window
+with the queue below QMIN. A flow with a weight of zero is left out, because
+raising AR frees nothing for it. A flow held only by its floor is not left
+out, so it keeps AR rising below QMIN like any held flow.
 
 LFSR
 ~~~~
@@ -851,8 +817,6 @@ Offset  Name                 Type Reset        Fields
                                                0x0C0 + 4c
 0x100   WIN_CFG              RW   16           [4:0] K, shadow bank
 0x104   TUPD_CFG             RW   1024         [23:0] N, shadow bank
-0x108   WIN_ALLOW            RW   3000         [13:0] ALLOW in bytes, shadow
-                                               bank
 0x200   CLS_QMIN[c]          RW   0x004000     [23:0] bytes, shadow bank
 0x204   CLS_QMAX[c]          RW   0x010000     [23:0] bytes, shadow bank
 0x208   CLS_ARMIN[c]         RW   0x000040     [23:0] AR format, shadow bank
@@ -902,7 +866,7 @@ S7    hit, insertion or fallback; rollover; new way contents
 S8    changed ways written to the other copy and location row written;
       weight and floor of the profile read from the stamped bank
 S9    products
-S10   products, floor, differences
+S10   products, allotments
 S11   comparisons, admit or drop
 S12   verdict written to the verdict FIFO and counters updated
 ===== ========================================================================

@@ -35,9 +35,8 @@ Flow state store      brc_afd_store,      S3 to S8: location table, four way
                       brc_afd_store_bank  banks in two copies, forwarding
                                           history of the ops at S9 and S10
 Rate meter            brc_afd_meter,      window counter, epoch, window shifts,
-                      brc_afd_meter_roll  boundary flags, window fraction,
-                                          rollover and byte count add of one
-                                          rate record
+                      brc_afd_meter_roll  boundary flags, rollover and byte
+                                          count add of one rate record
 Fair-share controller brc_afd_fairshare   queue averaging and AR update, one
                                           datapath serving the classes in turn
 Drop decision         brc_afd_decide      S8 to S12: allotments, products,
@@ -144,8 +143,6 @@ cfg_s9_weight    decide    S9    flop   Weight of profile ``lk_s8_prof`` in
                                         bank ``lk_s8_prof_bank``, registered
                                         at the end of S8
 cfg_s9_floor     decide    S9    flop   Floor of that profile, likewise
-cfg_s9_allow     decide    S9    flop   ``WIN_ALLOW`` of bank
-                                        ``lk_s8_prof_bank``, likewise
 cfg_seed         sched     each  flop   ``LFSR_SEED`` register, 31 bits
 cfg_seed_load    sched     w     flop   Pulse when ``LFSR_SEED`` is written
 cfg_init_req     sched     w     flop   Pulse on a write of either hash key
@@ -185,8 +182,6 @@ mtr_boundary      sched,  each  flop   High in the boundary cycle, the last
                   share
 mtr_boundary_next config  each  flop   High in the cycle before each
                                        boundary cycle
-mtr_frac          decide  each  flop   Window fraction f of a descriptor
-                                       accepted in this cycle
 ================= ======= ===== ====== ======================================
 
 Fair-share controller
@@ -568,13 +563,6 @@ meter. At the end of a boundary cycle the epoch steps by one, ``mtr_kp`` takes
 high. The counter compare uses ``mtr_kc`` of the running window, which does
 not change before its boundary cycle ends.
 
-``mtr_frac`` is registered from the count of the next cycle, and holds bits
-k-1 to k-8 of the counter, with k = 14 + ``mtr_kc``. It therefore equals the
-window fraction f of a descriptor accepted in the same cycle. The next count
-after a boundary cycle is zero, so the fraction restarts at zero whatever
-window shift the new window takes, and the register can use the ``mtr_kc`` of
-the running window.
-
 Configuration
 -------------
 
@@ -619,9 +607,8 @@ Registered profile read
 
 The configuration selects the profile tables of bank ``lk_s8_prof_bank``,
 picks entry ``lk_s8_prof`` and registers its weight and floor at the end of
-S8. The ``WIN_ALLOW`` value of the same bank is registered at the same edge.
-The drop decision uses ``cfg_s9_weight``, ``cfg_s9_floor`` and
-``cfg_s9_allow`` in S9 as they are, so the latency stays 13 cycles. The last
+S8. The drop decision uses ``cfg_s9_weight`` and ``cfg_s9_floor`` in S9 as
+they are, so the latency stays 13 cycles. The last
 op stamped with the old bank is stamped in b and reads its profile at the
 end of b+8, five cycles before the refill.
 
@@ -636,41 +623,33 @@ with the old key.
 Drop decision and credits
 -------------------------
 
-The drop decision takes the result word in S8 and the weight, floor and
-``WIN_ALLOW`` of the stamped bank in S9. ``mtr_frac`` gives the window
-fraction f of a descriptor in the cycle it is accepted, when the operation is
-at S0. The decision delays it by eight flops, held as f + 1, so that it meets
-the result word in S8.
+The drop decision takes the result word in S8 and the weight and floor of the
+stamped bank in S9. The rule of the interface specification ("Drop
+decision") states drop_r and drop_c in the form
+Aprev x 2^16 < R x (2^16 - u), which implies R > Aprev, so no subtraction
+stage follows the products.
 
-The rule of the interface specification ("Drop decision") states drop_r and
-drop_c in the form Aprev x 2^16 < R x (2^16 - u), which implies R > Aprev, so
-no subtraction stage follows the products.
+A14 is never formed. The share (W x AR) >> 11 is shifted by kp and kc and
+saturated at 2^28 - 1, and the floor is shifted by kp and kc without
+saturation, because a 21-bit floor shifted by at most 7 fits in 28 bits.
+Aprev and Acur are then the larger of the two shifted terms, and each test
+against them is the AND of two comparisons, one per term. drop_r, for
+example, is Tp x 2^16 < P and Fp x 2^16 < P, where Tp and Fp are the share
+and the floor shifted by kp and P = R x (2^16 - u). C > Acur is likewise
+C > Tc and C > Fc. No maximum stands in front of the comparisons in S11.
 
-A14 and the elapsed term max((W x ARel) >> 11, Fel) are formed in S10, each
-as the larger of a share and a floor. In S11 each is shifted by kp or kc and
-saturated at 2^28 - 1, which gives Aprev, Acur and E, where E is Ael without
-its allowance. The allowance min(ALLOW, Acur >> 3) is never formed. C is
-above Ael exactly when C > E + ALLOW or C > E + (Acur >> 3), so over is the
-OR of these two tests and C > Acur. Each of the two tests is the sign bit of
-one three-input sum (E, the allowance term and -C), so that Acur reaches the
-verdict through one carry chain in S11.
-
-W x AR, W x ARel, R x (2^16 - u) and C x (2^16 - u) are formed as two halves
-in one stage and summed in the next. The two products by f + 1 have a 9-bit
-factor and are formed whole.
+W x AR, R x (2^16 - u) and C x (2^16 - u) are formed as two halves in one
+stage and summed in the next.
 
 ===== ======================================================================
 Stage Work
 ===== ======================================================================
-S8    2^16 - u, ARel = (AR x (f + 1)) >> 8 as one 24 x 9 product
-S9    W x AR and W x ARel as two 16 x 12 halves each, R x (2^16 - u) and
-      C x (2^16 - u) as two 14 x 17 halves each, Fel = (F x (f + 1)) >> 8 as
-      one 21 x 9 product, W != 0
-S10   (W x AR) >> 11 and (W x ARel) >> 11 from their halves, then
-      A14 = max((W x AR) >> 11, F) and max((W x ARel) >> 11, Fel),
-      R x (2^16 - u) and C x (2^16 - u) from their halves
-S11   Aprev, Acur and E shifted and saturated, the three tests of over, the
-      gate, drop_r, drop_c and hold
+S8    2^16 - u
+S9    W x AR as two 16 x 12 halves, R x (2^16 - u) and C x (2^16 - u) as two
+      14 x 17 halves each, F shifted by kp and by kc, W != 0
+S10   (W x AR) >> 11, R x (2^16 - u) and C x (2^16 - u) from their halves
+S11   the share shifted by kp and kc and saturated, drop_r, drop_c and
+      hold = C > Acur and W != 0
 S12   verdict into the FIFO, ``dec_cnt_*`` and ``dec_held`` valid
 ===== ======================================================================
 

@@ -48,7 +48,6 @@ module brc_afd_config #(
     input  wire [  `AFD_PROF_W-1:0] lk_s8_prof,
     output reg  [`AFD_WEIGHT_W-1:0] cfg_s9_weight,
     output reg  [ `AFD_FLOOR_W-1:0] cfg_s9_floor,
-    output reg  [ `AFD_ALLOW_W-1:0] cfg_s9_allow,
 
     // generational configuration
     output reg                                 cfg_bank,
@@ -171,7 +170,6 @@ module brc_afd_config #(
   wire cfg_sel_ctrl;
   wire cfg_sel_win;
   wire cfg_sel_tupd;
-  wire cfg_sel_allow;
   wire cfg_sel_qmin;
   wire cfg_sel_qmax;
   wire cfg_sel_armin;
@@ -258,7 +256,6 @@ module brc_afd_config #(
   wire [CFG_CLS_PROF_W-1:0] cfg_bank0_sprof;
   wire [CFG_WEIGHT_W-1:0] cfg_bank0_weight;
   wire [CFG_FLOOR_W-1:0] cfg_bank0_floor;
-  wire [AFD_ALLOW_W-1:0] cfg_bank0_allow;
   wire [AFD_KSH_W-1:0] cfg_bank1_wshift;
   wire [AFD_TUPD_W-1:0] cfg_bank1_tupd;
   wire [CFG_CLS_QD_W-1:0] cfg_bank1_qmin;
@@ -272,7 +269,6 @@ module brc_afd_config #(
   wire [CFG_CLS_PROF_W-1:0] cfg_bank1_sprof;
   wire [CFG_WEIGHT_W-1:0] cfg_bank1_weight;
   wire [CFG_FLOOR_W-1:0] cfg_bank1_floor;
-  wire [AFD_ALLOW_W-1:0] cfg_bank1_allow;
 
   // shadow bank for reads
   wire [AFD_KSH_W-1:0] cfg_shadow_wshift;
@@ -288,7 +284,6 @@ module brc_afd_config #(
   wire [CFG_CLS_PROF_W-1:0] cfg_shadow_sprof;
   wire [CFG_WEIGHT_W-1:0] cfg_shadow_weight;
   wire [CFG_FLOOR_W-1:0] cfg_shadow_floor;
-  wire [AFD_ALLOW_W-1:0] cfg_shadow_allow;
   wire [CFG_K_W-1:0] cfg_shadow_k;
 
   // profile read
@@ -296,7 +291,6 @@ module brc_afd_config #(
   wire [CFG_FLOOR_W-1:0] cfg_s8_floor;
   wire [AFD_WEIGHT_W-1:0] cfg_s8_weight_prof[0:AFD_NUM_PROF-1];
   wire [AFD_FLOOR_W-1:0] cfg_s8_floor_prof[0:AFD_NUM_PROF-1];
-  wire [AFD_ALLOW_W-1:0] cfg_s8_allow;
 
   // first access cycle, the operation is carried out at its end
   assign cfg_access = apb_psel & apb_penable & ~apb_pready;
@@ -386,7 +380,6 @@ module brc_afd_config #(
   assign cfg_sel_ctrl = cfg_addr == AFD_REG_CMD_CTRL;
   assign cfg_sel_win = cfg_addr == AFD_REG_WIN_CFG;
   assign cfg_sel_tupd = cfg_addr == AFD_REG_TUPD_CFG;
-  assign cfg_sel_allow = cfg_addr == AFD_REG_WIN_ALLOW;
   assign cfg_sel_qmin = cfg_in_cls & (cfg_cls_reg == AFD_REG_CLS_QMIN);
   assign cfg_sel_qmax = cfg_in_cls & (cfg_cls_reg == AFD_REG_CLS_QMAX);
   assign cfg_sel_armin = cfg_in_cls & (cfg_cls_reg == AFD_REG_CLS_ARMIN);
@@ -394,8 +387,8 @@ module brc_afd_config #(
   assign cfg_sel_cls_ctrl = cfg_in_cls & (cfg_cls_reg == AFD_REG_CLS_CTRL);
   assign cfg_sel_weight = cfg_in_prof & (cfg_prof_reg == AFD_REG_PROF_WEIGHT);
   assign cfg_sel_floor = cfg_in_prof & (cfg_prof_reg == AFD_REG_PROF_FLOOR);
-  assign cfg_sel_shadow = cfg_sel_win | cfg_sel_tupd | cfg_sel_allow | cfg_sel_qmin | cfg_sel_qmax |
-      cfg_sel_armin | cfg_sel_armax | cfg_sel_cls_ctrl | cfg_sel_weight | cfg_sel_floor;
+  assign cfg_sel_shadow = cfg_sel_win | cfg_sel_tupd | cfg_sel_qmin | cfg_sel_qmax | cfg_sel_armin |
+      cfg_sel_armax | cfg_sel_cls_ctrl | cfg_sel_weight | cfg_sel_floor;
 
   // register types, everything else is unmapped
   assign cfg_sel_ro = (cfg_addr == AFD_REG_ID) | (cfg_addr == AFD_REG_STATUS) |
@@ -490,7 +483,6 @@ module brc_afd_config #(
       AFD_REG_CMD_RES_CPREV: cfg_rdata[AFD_CNT_W-1:0] = cfg_res_entry[AFD_E_CPREV+:AFD_CNT_W];
       AFD_REG_WIN_CFG: cfg_rdata[CFG_K_W-1:0] = cfg_shadow_k;
       AFD_REG_TUPD_CFG: cfg_rdata[AFD_TUPD_W-1:0] = cfg_shadow_tupd;
-      AFD_REG_WIN_ALLOW: cfg_rdata[AFD_ALLOW_W-1:0] = cfg_shadow_allow;
       default: begin
       end
     endcase
@@ -568,7 +560,6 @@ module brc_afd_config #(
       .cfg_we         (cfg_bank0_we),
       .cfg_wsel_win   (cfg_sel_win),
       .cfg_wsel_tupd  (cfg_sel_tupd),
-      .cfg_wsel_allow (cfg_sel_allow),
       .cfg_wsel_qmin  (cfg_sel_qmin),
       .cfg_wsel_qmax  (cfg_sel_qmax),
       .cfg_wsel_armin (cfg_sel_armin),
@@ -582,7 +573,6 @@ module brc_afd_config #(
       .cfg_load       (cfg_bank0_load),
       .cfg_load_wshift(cfg_bank1_wshift),
       .cfg_load_tupd  (cfg_bank1_tupd),
-      .cfg_load_allow (cfg_bank1_allow),
       .cfg_load_qmin  (cfg_bank1_qmin),
       .cfg_load_qmax  (cfg_bank1_qmax),
       .cfg_load_armin (cfg_bank1_armin),
@@ -596,7 +586,6 @@ module brc_afd_config #(
       .cfg_load_floor (cfg_bank1_floor),
       .cfg_wshift     (cfg_bank0_wshift),
       .cfg_tupd       (cfg_bank0_tupd),
-      .cfg_allow      (cfg_bank0_allow),
       .cfg_qmin       (cfg_bank0_qmin),
       .cfg_qmax       (cfg_bank0_qmax),
       .cfg_armin      (cfg_bank0_armin),
@@ -618,7 +607,6 @@ module brc_afd_config #(
       .cfg_we         (cfg_bank1_we),
       .cfg_wsel_win   (cfg_sel_win),
       .cfg_wsel_tupd  (cfg_sel_tupd),
-      .cfg_wsel_allow (cfg_sel_allow),
       .cfg_wsel_qmin  (cfg_sel_qmin),
       .cfg_wsel_qmax  (cfg_sel_qmax),
       .cfg_wsel_armin (cfg_sel_armin),
@@ -632,7 +620,6 @@ module brc_afd_config #(
       .cfg_load       (cfg_bank1_load),
       .cfg_load_wshift(cfg_bank0_wshift),
       .cfg_load_tupd  (cfg_bank0_tupd),
-      .cfg_load_allow (cfg_bank0_allow),
       .cfg_load_qmin  (cfg_bank0_qmin),
       .cfg_load_qmax  (cfg_bank0_qmax),
       .cfg_load_armin (cfg_bank0_armin),
@@ -646,7 +633,6 @@ module brc_afd_config #(
       .cfg_load_floor (cfg_bank0_floor),
       .cfg_wshift     (cfg_bank1_wshift),
       .cfg_tupd       (cfg_bank1_tupd),
-      .cfg_allow      (cfg_bank1_allow),
       .cfg_qmin       (cfg_bank1_qmin),
       .cfg_qmax       (cfg_bank1_qmax),
       .cfg_armin      (cfg_bank1_armin),
@@ -686,7 +672,6 @@ module brc_afd_config #(
   // shadow bank
   assign cfg_shadow_wshift = cfg_bank ? cfg_bank0_wshift : cfg_bank1_wshift;
   assign cfg_shadow_tupd = cfg_bank ? cfg_bank0_tupd : cfg_bank1_tupd;
-  assign cfg_shadow_allow = cfg_bank ? cfg_bank0_allow : cfg_bank1_allow;
   assign cfg_shadow_qmin = cfg_bank ? cfg_bank0_qmin : cfg_bank1_qmin;
   assign cfg_shadow_qmax = cfg_bank ? cfg_bank0_qmax : cfg_bank1_qmax;
   assign cfg_shadow_armin = cfg_bank ? cfg_bank0_armin : cfg_bank1_armin;
@@ -725,10 +710,9 @@ module brc_afd_config #(
     end
   end
 
-  // profile and allowance of the op at S8 in its stamped bank, registered into S9
+  // profile of the op at S8 in its stamped bank, registered into S9
   assign cfg_s8_weight = lk_s8_prof_bank ? cfg_bank1_weight : cfg_bank0_weight;
   assign cfg_s8_floor  = lk_s8_prof_bank ? cfg_bank1_floor : cfg_bank0_floor;
-  assign cfg_s8_allow  = lk_s8_prof_bank ? cfg_bank1_allow : cfg_bank0_allow;
 
   generate
     for (p = 0; p < AFD_NUM_PROF; p = p + 1) begin : g_s8_prof
@@ -741,11 +725,9 @@ module brc_afd_config #(
     if (!rst_n) begin
       cfg_s9_weight <= {AFD_WEIGHT_W{1'b0}};
       cfg_s9_floor  <= {AFD_FLOOR_W{1'b0}};
-      cfg_s9_allow  <= {AFD_ALLOW_W{1'b0}};
     end else begin
       cfg_s9_weight <= cfg_s8_weight_prof[lk_s8_prof];
       cfg_s9_floor  <= cfg_s8_floor_prof[lk_s8_prof];
-      cfg_s9_allow  <= cfg_s8_allow;
     end
   end
 

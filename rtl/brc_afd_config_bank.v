@@ -10,7 +10,6 @@ module brc_afd_config_bank #(
     input wire                   cfg_we,
     input wire                   cfg_wsel_win,
     input wire                   cfg_wsel_tupd,
-    input wire                   cfg_wsel_allow,
     input wire                   cfg_wsel_qmin,
     input wire                   cfg_wsel_qmax,
     input wire                   cfg_wsel_armin,
@@ -26,7 +25,6 @@ module brc_afd_config_bank #(
     input wire                                   cfg_load,
     input wire [                 `AFD_KSH_W-1:0] cfg_load_wshift,
     input wire [                `AFD_TUPD_W-1:0] cfg_load_tupd,
-    input wire [               `AFD_ALLOW_W-1:0] cfg_load_allow,
     input wire [     `AFD_NUM_CLS*`AFD_QD_W-1:0] cfg_load_qmin,
     input wire [     `AFD_NUM_CLS*`AFD_QD_W-1:0] cfg_load_qmax,
     input wire [     `AFD_NUM_CLS*`AFD_AR_W-1:0] cfg_load_armin,
@@ -42,7 +40,6 @@ module brc_afd_config_bank #(
     // bank contents
     output reg  [                 `AFD_KSH_W-1:0] cfg_wshift,
     output reg  [                `AFD_TUPD_W-1:0] cfg_tupd,
-    output reg  [               `AFD_ALLOW_W-1:0] cfg_allow,
     output wire [     `AFD_NUM_CLS*`AFD_QD_W-1:0] cfg_qmin,
     output wire [     `AFD_NUM_CLS*`AFD_QD_W-1:0] cfg_qmax,
     output wire [     `AFD_NUM_CLS*`AFD_AR_W-1:0] cfg_armin,
@@ -68,25 +65,20 @@ module brc_afd_config_bank #(
   // k is range-checked by the parent, so k - 14 modulo 8 is the shift
   assign cfg_wk_diff = cfg_wdata[AFD_KSH_W-1:0] - BANK_K_MIN;
 
-  // window, update period and allowance
+  // window and update period
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_wshift <= BANK_RST_WSHIFT;
       cfg_tupd   <= AFD_RST_TUPD;
-      cfg_allow  <= AFD_RST_WIN_ALLOW;
     end else if (cfg_load) begin
       cfg_wshift <= cfg_load_wshift;
       cfg_tupd   <= cfg_load_tupd;
-      cfg_allow  <= cfg_load_allow;
     end else if (cfg_we) begin
       if (cfg_wsel_win) begin
         cfg_wshift <= cfg_wk_diff;
       end
       if (cfg_wsel_tupd) begin
         cfg_tupd <= cfg_wdata[AFD_TUPD_W-1:0];
-      end
-      if (cfg_wsel_allow) begin
-        cfg_allow <= cfg_wdata[AFD_ALLOW_W-1:0];
       end
     end
   end

@@ -8,8 +8,6 @@ module brc_afd_decide #(
     input  wire [    `AFD_RS_W-1:0] lk_res_s8,
     input  wire [`AFD_WEIGHT_W-1:0] cfg_s9_weight,
     input  wire [ `AFD_FLOOR_W-1:0] cfg_s9_floor,
-    input  wire [ `AFD_ALLOW_W-1:0] cfg_s9_allow,
-    input  wire [  `AFD_FRAC_W-1:0] mtr_frac,
     output wire                     vrd_valid,
     input  wire                     vrd_ready,
     output wire                     vrd_admit,
@@ -28,8 +26,6 @@ module brc_afd_decide #(
   `include "brc_afd_params.vh"
   `include "brc_afd_op.vh"
 
-  localparam DEC_FRAC_DELAY = 8;
-  localparam DEC_ELAPSED_W = AFD_FRAC_W + 1;
   localparam DEC_SAMPLE_W = AFD_LFSR_W + 1;
   localparam DEC_AR_HALF = AFD_AR_W / 2;
   localparam DEC_COUNT_HALF = AFD_CNT_W / 2;
@@ -37,54 +33,31 @@ module brc_afd_decide #(
   localparam DEC_SHARE_PART_W = AFD_WEIGHT_W + DEC_AR_HALF;
   localparam DEC_SHARE_W = AFD_WEIGHT_W + AFD_AR_W - DEC_SCALE_W;
   localparam DEC_SHIFTED_W = DEC_SHARE_W + (1 << AFD_KSH_W) - 1;
-  localparam DEC_AR_ELAPSED_W = AFD_AR_W + AFD_FRAC_W;
-  localparam DEC_FLOOR_ELAPSED_W = AFD_FLOOR_W + AFD_FRAC_W;
   localparam DEC_PRODUCT_PART_W = DEC_COUNT_HALF + DEC_SAMPLE_W;
   localparam DEC_PRODUCT_W = AFD_CNT_W + AFD_LFSR_W;
-  localparam DEC_MARGIN_W = AFD_CNT_W + 2;
-  localparam DEC_ALLOW_SHIFT = 3;
   localparam DEC_VERDICT_W = 1 + 1 + AFD_FLOW_W + AFD_CLS_W + AFD_GEN_W;
   localparam DEC_VERDICT_DEPTH = AFD_CREDITS;
   localparam [DEC_SAMPLE_W-1:0] DEC_SAMPLE_ONE = {1'b1, {AFD_LFSR_W{1'b0}}};
-  localparam [DEC_ELAPSED_W-1:0] DEC_ELAPSED_ONE = 1;
   localparam [AFD_NUM_CLS-1:0] DEC_CLASS_ONE = 1;
 
-  // allotment scaled by 2^k and saturated at 2^28 - 1
+  // share scaled by 2^k and saturated at 2^28 - 1
   function [AFD_CNT_W-1:0] dec_scale;
-    input [DEC_SHARE_W-1:0] allotment;
+    input [DEC_SHARE_W-1:0] share;
     input [AFD_KSH_W-1:0] shift;
     reg [DEC_SHIFTED_W-1:0] shifted;
     begin
-      shifted   = {{(DEC_SHIFTED_W - DEC_SHARE_W) {1'b0}}, allotment} << shift;
+      shifted   = {{(DEC_SHIFTED_W - DEC_SHARE_W) {1'b0}}, share} << shift;
       dec_scale = (|shifted[DEC_SHIFTED_W-1:AFD_CNT_W]) ? AFD_CNT_MAX : shifted[AFD_CNT_W-1:0];
     end
   endfunction
 
-  // window fraction delayed from s0 to s8, kept as f + 1
-  reg [DEC_FRAC_DELAY*DEC_ELAPSED_W-1:0] dec_elapsed_line;
-
-  always @(posedge clk) begin
-    dec_elapsed_line <= {
-      dec_elapsed_line[(DEC_FRAC_DELAY-1)*DEC_ELAPSED_W-1:0], {1'b0, mtr_frac} + DEC_ELAPSED_ONE
-    };
-  end
-
-  // s8: complement of the sample, AR of the elapsed part of the window
+  // s8: complement of the sample
   wire dec_descriptor_s8 = lk_res_s8[AFD_RS_DESC];
   wire [AFD_LFSR_W-1:0] dec_lfsr_s8 = lk_res_s8[AFD_RS_LFSR+:AFD_LFSR_W];
-  wire [AFD_AR_W-1:0] dec_ar_s8 = lk_res_s8[AFD_RS_AR+:AFD_AR_W];
-  wire [DEC_ELAPSED_W-1:0] dec_elapsed_s8 =
-      dec_elapsed_line[DEC_FRAC_DELAY*DEC_ELAPSED_W-1-:DEC_ELAPSED_W];
 
   // u * R < (R - Aprev) * 2^16 is tested as Aprev * 2^16 < R * (2^16 - u), which
   // implies R > Aprev and needs no subtraction after the products
   wire [DEC_SAMPLE_W-1:0] dec_sample_s8 = DEC_SAMPLE_ONE - {1'b0, dec_lfsr_s8};
-
-  // f + 1 is at most 256, so the product fits and its low bits fall below the >> 8
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DEC_AR_ELAPSED_W-1:0] dec_ar_elapsed_full_s8 = {{AFD_FRAC_W{1'b0}}, dec_ar_s8} *
-      {{(DEC_AR_ELAPSED_W - DEC_ELAPSED_W) {1'b0}}, dec_elapsed_s8};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   reg dec_valid_s9;
   reg dec_shared_s9;
@@ -95,8 +68,6 @@ module brc_afd_decide #(
   reg [AFD_KSH_W-1:0] dec_kc_s9;
   reg [AFD_KSH_W-1:0] dec_kp_s9;
   reg [AFD_AR_W-1:0] dec_ar_s9;
-  reg [AFD_AR_W-1:0] dec_ar_elapsed_s9;
-  reg [DEC_ELAPSED_W-1:0] dec_elapsed_s9;
   reg [AFD_CNT_W-1:0] dec_count_prev_s9;
   reg [AFD_CNT_W-1:0] dec_count_s9;
   reg [DEC_SAMPLE_W-1:0] dec_sample_s9;
@@ -117,34 +88,23 @@ module brc_afd_decide #(
     dec_length_s9     <= lk_res_s8[AFD_RS_LEN+:AFD_LEN_W];
     dec_kc_s9         <= lk_res_s8[AFD_RS_KC+:AFD_KSH_W];
     dec_kp_s9         <= lk_res_s8[AFD_RS_KP+:AFD_KSH_W];
-    dec_ar_s9         <= dec_ar_s8;
-    dec_ar_elapsed_s9 <= dec_ar_elapsed_full_s8[DEC_AR_ELAPSED_W-1:AFD_FRAC_W];
-    dec_elapsed_s9    <= dec_elapsed_s8;
+    dec_ar_s9         <= lk_res_s8[AFD_RS_AR+:AFD_AR_W];
     dec_count_prev_s9 <= lk_res_s8[AFD_RS_CPREV+:AFD_CNT_W];
     dec_count_s9      <= lk_res_s8[AFD_RS_CT+:AFD_CNT_W];
     dec_sample_s9     <= dec_sample_s8;
   end
 
-  // s9: partial products, floor of the elapsed part
+  // s9: partial products, floor scaled to both windows
+  wire [AFD_CNT_W-1:0] dec_floor_wide_s9 = {{(AFD_CNT_W - AFD_FLOOR_W) {1'b0}}, cfg_s9_floor};
   wire [DEC_SHARE_PART_W-1:0] dec_weight_wide_s9 = {{DEC_AR_HALF{1'b0}}, cfg_s9_weight};
   wire [DEC_SHARE_PART_W-1:0] dec_ar_low_s9 = {{AFD_WEIGHT_W{1'b0}}, dec_ar_s9[DEC_AR_HALF-1:0]};
   wire [DEC_SHARE_PART_W-1:0] dec_ar_high_s9 = {
     {AFD_WEIGHT_W{1'b0}}, dec_ar_s9[AFD_AR_W-1:DEC_AR_HALF]
   };
-  wire [DEC_SHARE_PART_W-1:0] dec_ar_elapsed_low_s9 = {
-    {AFD_WEIGHT_W{1'b0}}, dec_ar_elapsed_s9[DEC_AR_HALF-1:0]
-  };
-  wire [DEC_SHARE_PART_W-1:0] dec_ar_elapsed_high_s9 = {
-    {AFD_WEIGHT_W{1'b0}}, dec_ar_elapsed_s9[AFD_AR_W-1:DEC_AR_HALF]
-  };
 
-  // the low bits of the lower halves fall below the 2^-11 scaling and are not kept
+  // the low bits of the lower half fall below the 2^-11 scaling and are not kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire [DEC_SHARE_PART_W-1:0] dec_share_low_full_s9 = dec_weight_wide_s9 * dec_ar_low_s9;
-  wire [DEC_SHARE_PART_W-1:0] dec_share_elapsed_low_full_s9 = dec_weight_wide_s9 * dec_ar_elapsed_low_s9;
-  wire [DEC_FLOOR_ELAPSED_W-1:0] dec_floor_elapsed_full_s9 = {
-    {AFD_FRAC_W{1'b0}}, cfg_s9_floor
-  } * {{(DEC_FLOOR_ELAPSED_W - DEC_ELAPSED_W) {1'b0}}, dec_elapsed_s9};
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [DEC_PRODUCT_PART_W-1:0] dec_sample_wide_s9 = {{DEC_COUNT_HALF{1'b0}}, dec_sample_s9};
@@ -172,17 +132,13 @@ module brc_afd_decide #(
   reg dec_weighted_s10;
   reg [DEC_SHARE_PART_W-DEC_SCALE_W-1:0] dec_share_low_s10;
   reg [DEC_SHARE_PART_W-1:0] dec_share_high_s10;
-  reg [DEC_SHARE_PART_W-DEC_SCALE_W-1:0] dec_share_elapsed_low_s10;
-  reg [DEC_SHARE_PART_W-1:0] dec_share_elapsed_high_s10;
   reg [DEC_PRODUCT_PART_W-1:0] dec_product_prev_low_s10;
   reg [DEC_PRODUCT_PART_W-1:0] dec_product_prev_high_s10;
   reg [DEC_PRODUCT_PART_W-1:0] dec_product_low_s10;
   reg [DEC_PRODUCT_PART_W-1:0] dec_product_high_s10;
-  reg [AFD_FLOOR_W-1:0] dec_floor_s10;
-  reg [AFD_FLOOR_W-1:0] dec_floor_elapsed_s10;
-  reg [AFD_CNT_W-1:0] dec_count_prev_s10;
+  reg [AFD_CNT_W-1:0] dec_floor_prev_s10;
+  reg [AFD_CNT_W-1:0] dec_floor_current_s10;
   reg [AFD_CNT_W-1:0] dec_count_s10;
-  reg [AFD_ALLOW_W-1:0] dec_allow_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,48 +149,30 @@ module brc_afd_decide #(
   end
 
   always @(posedge clk) begin
-    dec_shared_s10             <= dec_shared_s9;
-    dec_flow_s10               <= dec_flow_s9;
-    dec_class_s10              <= dec_class_s9;
-    dec_generation_s10         <= dec_generation_s9;
-    dec_length_s10             <= dec_length_s9;
-    dec_kc_s10                 <= dec_kc_s9;
-    dec_kp_s10                 <= dec_kp_s9;
-    dec_weighted_s10           <= |cfg_s9_weight;
-    dec_share_low_s10          <= dec_share_low_full_s9[DEC_SHARE_PART_W-1:DEC_SCALE_W];
-    dec_share_high_s10         <= dec_weight_wide_s9 * dec_ar_high_s9;
-    dec_share_elapsed_low_s10  <= dec_share_elapsed_low_full_s9[DEC_SHARE_PART_W-1:DEC_SCALE_W];
-    dec_share_elapsed_high_s10 <= dec_weight_wide_s9 * dec_ar_elapsed_high_s9;
-    dec_product_prev_low_s10   <= dec_count_prev_low_s9 * dec_sample_wide_s9;
-    dec_product_prev_high_s10  <= dec_count_prev_high_s9 * dec_sample_wide_s9;
-    dec_product_low_s10        <= dec_count_low_s9 * dec_sample_wide_s9;
-    dec_product_high_s10       <= dec_count_high_s9 * dec_sample_wide_s9;
-    dec_floor_s10              <= cfg_s9_floor;
-    dec_floor_elapsed_s10      <= dec_floor_elapsed_full_s9[DEC_FLOOR_ELAPSED_W-1:AFD_FRAC_W];
-    dec_count_prev_s10         <= dec_count_prev_s9;
-    dec_count_s10              <= dec_count_s9;
-    dec_allow_s10              <= cfg_s9_allow;
+    dec_shared_s10            <= dec_shared_s9;
+    dec_flow_s10              <= dec_flow_s9;
+    dec_class_s10             <= dec_class_s9;
+    dec_generation_s10        <= dec_generation_s9;
+    dec_length_s10            <= dec_length_s9;
+    dec_kc_s10                <= dec_kc_s9;
+    dec_kp_s10                <= dec_kp_s9;
+    dec_weighted_s10          <= |cfg_s9_weight;
+    dec_share_low_s10         <= dec_share_low_full_s9[DEC_SHARE_PART_W-1:DEC_SCALE_W];
+    dec_share_high_s10        <= dec_weight_wide_s9 * dec_ar_high_s9;
+    dec_product_prev_low_s10  <= dec_count_prev_low_s9 * dec_sample_wide_s9;
+    dec_product_prev_high_s10 <= dec_count_prev_high_s9 * dec_sample_wide_s9;
+    dec_product_low_s10       <= dec_count_low_s9 * dec_sample_wide_s9;
+    dec_product_high_s10      <= dec_count_high_s9 * dec_sample_wide_s9;
+    // the floor is 21 bits, so shifting by at most 7 never saturates
+    dec_floor_prev_s10        <= dec_floor_wide_s9 << dec_kp_s9;
+    dec_floor_current_s10     <= dec_floor_wide_s9 << dec_kc_s9;
+    dec_count_s10             <= dec_count_s9;
   end
 
-  // s10: product sums, shares against floors
-  // each share is (W * AR) >> 11 taken straight from its two halves
+  // s10: product sums, the share is (W * AR) >> 11 taken straight from the two halves
   wire [DEC_SHARE_W-1:0] dec_share_s10 = {
     {(DEC_SHARE_W + DEC_SCALE_W - DEC_SHARE_PART_W) {1'b0}}, dec_share_low_s10
   } + {dec_share_high_s10, {(DEC_AR_HALF - DEC_SCALE_W) {1'b0}}};
-  wire [DEC_SHARE_W-1:0] dec_share_elapsed_s10 = {
-    {(DEC_SHARE_W + DEC_SCALE_W - DEC_SHARE_PART_W) {1'b0}}, dec_share_elapsed_low_s10
-  } + {dec_share_elapsed_high_s10, {(DEC_AR_HALF - DEC_SCALE_W) {1'b0}}};
-
-  wire [DEC_SHARE_W-1:0] dec_floor_wide_s10 = {{(DEC_SHARE_W - AFD_FLOOR_W) {1'b0}}, dec_floor_s10};
-  wire [DEC_SHARE_W-1:0] dec_floor_elapsed_wide_s10 = {
-    {(DEC_SHARE_W - AFD_FLOOR_W) {1'b0}}, dec_floor_elapsed_s10
-  };
-
-  wire [DEC_SHARE_W-1:0] dec_allot_s10 = (dec_share_s10 > dec_floor_wide_s10) ? dec_share_s10 :
-      dec_floor_wide_s10;
-  wire [DEC_SHARE_W-1:0] dec_allot_elapsed_s10 =
-      (dec_share_elapsed_s10 > dec_floor_elapsed_wide_s10) ? dec_share_elapsed_s10 :
-      dec_floor_elapsed_wide_s10;
 
   // R * (2^16 - u) < 2^44, so the top sum bit is always zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -255,13 +193,12 @@ module brc_afd_decide #(
   reg [AFD_KSH_W-1:0] dec_kc_s11;
   reg [AFD_KSH_W-1:0] dec_kp_s11;
   reg dec_weighted_s11;
-  reg [DEC_SHARE_W-1:0] dec_allot_s11;
-  reg [DEC_SHARE_W-1:0] dec_allot_elapsed_s11;
+  reg [DEC_SHARE_W-1:0] dec_share_s11;
   reg [DEC_PRODUCT_W-1:0] dec_product_prev_s11;
   reg [DEC_PRODUCT_W-1:0] dec_product_s11;
-  reg [AFD_CNT_W-1:0] dec_count_prev_s11;
+  reg [AFD_CNT_W-1:0] dec_floor_prev_s11;
+  reg [AFD_CNT_W-1:0] dec_floor_current_s11;
   reg [AFD_CNT_W-1:0] dec_count_s11;
-  reg [AFD_ALLOW_W-1:0] dec_allow_s11;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,38 +217,25 @@ module brc_afd_decide #(
     dec_kc_s11            <= dec_kc_s10;
     dec_kp_s11            <= dec_kp_s10;
     dec_weighted_s11      <= dec_weighted_s10;
-    dec_allot_s11         <= dec_allot_s10;
-    dec_allot_elapsed_s11 <= dec_allot_elapsed_s10;
+    dec_share_s11         <= dec_share_s10;
     dec_product_prev_s11  <= dec_product_prev_s10[DEC_PRODUCT_W-1:0];
     dec_product_s11       <= dec_product_s10[DEC_PRODUCT_W-1:0];
-    dec_count_prev_s11    <= dec_count_prev_s10;
+    dec_floor_prev_s11    <= dec_floor_prev_s10;
+    dec_floor_current_s11 <= dec_floor_current_s10;
     dec_count_s11         <= dec_count_s10;
-    dec_allow_s11         <= dec_allow_s10;
   end
 
-  // s11: allotments scaled and saturated, comparisons
-  wire [AFD_CNT_W-1:0] dec_allot_prev_s11 = dec_scale(dec_allot_s11, dec_kp_s11);
-  wire [AFD_CNT_W-1:0] dec_allot_current_s11 = dec_scale(dec_allot_s11, dec_kc_s11);
-  wire [AFD_CNT_W-1:0] dec_allot_elapsed_scaled_s11 = dec_scale(dec_allot_elapsed_s11, dec_kc_s11);
+  // s11: shares scaled and saturated, comparisons
+  wire [AFD_CNT_W-1:0] dec_share_prev_s11 = dec_scale(dec_share_s11, dec_kp_s11);
+  wire [AFD_CNT_W-1:0] dec_share_current_s11 = dec_scale(dec_share_s11, dec_kc_s11);
 
-  // C > Ael + min(ALLOW, Acur >> 3) holds when C is above either sum, so the
-  // minimum is never formed, and each test is the sign of one three-input sum
-  wire [DEC_MARGIN_W-1:0] dec_margin_allow_s11 =
-      {2'b00, dec_allot_elapsed_scaled_s11} +
-      {{(DEC_MARGIN_W - AFD_ALLOW_W) {1'b0}}, dec_allow_s11} - {2'b00, dec_count_s11};
-  wire [DEC_MARGIN_W-1:0] dec_margin_eighth_s11 =
-      {2'b00, dec_allot_elapsed_scaled_s11} +
-      {{(DEC_ALLOW_SHIFT + 2) {1'b0}}, dec_allot_current_s11[AFD_CNT_W-1:DEC_ALLOW_SHIFT]} -
-      {2'b00, dec_count_s11};
-
-  wire dec_over_s11 = (dec_count_s11 > dec_allot_current_s11) |
-      dec_margin_allow_s11[DEC_MARGIN_W-1] | dec_margin_eighth_s11[DEC_MARGIN_W-1];
-  wire dec_gate_s11 = dec_over_s11 | ({1'b0, dec_count_prev_s11} > {dec_allot_prev_s11, 1'b0});
-  wire dec_hold_s11 = dec_over_s11 & dec_weighted_s11;
-
-  wire dec_drop_r_s11 = dec_gate_s11 &
-      ({dec_allot_prev_s11, {AFD_LFSR_W{1'b0}}} < dec_product_prev_s11);
-  wire dec_drop_c_s11 = {dec_allot_current_s11, {AFD_LFSR_W{1'b0}}} < dec_product_s11;
+  // max(T, F) * 2^16 < P splits into two comparisons against P, and C > max(T, F) likewise
+  wire dec_drop_r_s11 = ({dec_share_prev_s11, {AFD_LFSR_W{1'b0}}} < dec_product_prev_s11) &
+      ({dec_floor_prev_s11, {AFD_LFSR_W{1'b0}}} < dec_product_prev_s11);
+  wire dec_drop_c_s11 = ({dec_share_current_s11, {AFD_LFSR_W{1'b0}}} < dec_product_s11) &
+      ({dec_floor_current_s11, {AFD_LFSR_W{1'b0}}} < dec_product_s11);
+  wire dec_hold_s11 = (dec_count_s11 > dec_share_current_s11) &
+      (dec_count_s11 > dec_floor_current_s11) & dec_weighted_s11;
 
   reg dec_valid_s12;
   reg dec_admit_s12;

@@ -3,16 +3,15 @@
 module brc_afd_meter #(
     parameter EPOCH_W = 12
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   cfg_commit,
-    input  wire [ `AFD_KSH_W-1:0] cfg_wshift_new,
-    output reg  [    EPOCH_W-1:0] mtr_epoch,
-    output reg  [ `AFD_KSH_W-1:0] mtr_kc,
-    output reg  [ `AFD_KSH_W-1:0] mtr_kp,
-    output reg                    mtr_boundary,
-    output reg                    mtr_boundary_next,
-    output reg  [`AFD_FRAC_W-1:0] mtr_frac
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  cfg_commit,
+    input  wire [`AFD_KSH_W-1:0] cfg_wshift_new,
+    output reg  [   EPOCH_W-1:0] mtr_epoch,
+    output reg  [`AFD_KSH_W-1:0] mtr_kc,
+    output reg  [`AFD_KSH_W-1:0] mtr_kp,
+    output reg                   mtr_boundary,
+    output reg                   mtr_boundary_next
 );
 
   `include "brc_afd_params.vh"
@@ -25,11 +24,8 @@ module brc_afd_meter #(
   localparam [EPOCH_W-1:0] MTR_EPOCH_ONE = 1;
   localparam [MTR_CNT_W-1:0] MTR_CNT_ONE = 1;
 
-  reg  [ MTR_CNT_W-1:0] mtr_count;
-  reg  [ MTR_CNT_W-1:0] mtr_count_early;
-  reg  [AFD_FRAC_W-1:0] mtr_frac_next;
-
-  wire [ MTR_CNT_W-1:0] mtr_count_next = mtr_boundary ? {MTR_CNT_W{1'b0}} : mtr_count + MTR_CNT_ONE;
+  reg [MTR_CNT_W-1:0] mtr_count;
+  reg [MTR_CNT_W-1:0] mtr_count_early;
 
   // count value two before the last cycle of a window of 2^(14+kc) cycles
   always @(*) begin
@@ -44,30 +40,14 @@ module brc_afd_meter #(
     endcase
   end
 
-  // kc changes only after a boundary cycle, when the next count is zero, so the
-  // current kc gives the window fraction of the next cycle
-  always @(*) begin
-    case (mtr_kc)
-      3'd0: mtr_frac_next = mtr_count_next[13:6];
-      3'd1: mtr_frac_next = mtr_count_next[14:7];
-      3'd2: mtr_frac_next = mtr_count_next[15:8];
-      3'd3: mtr_frac_next = mtr_count_next[16:9];
-      3'd4: mtr_frac_next = mtr_count_next[17:10];
-      3'd5: mtr_frac_next = mtr_count_next[18:11];
-      default: mtr_frac_next = mtr_count_next[19:12];
-    endcase
-  end
-
-  // window counter, fraction and boundary flags
+  // window counter and boundary flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mtr_count         <= {MTR_CNT_W{1'b0}};
-      mtr_frac          <= {AFD_FRAC_W{1'b0}};
       mtr_boundary_next <= 1'b0;
       mtr_boundary      <= 1'b0;
     end else begin
-      mtr_count         <= mtr_count_next;
-      mtr_frac          <= mtr_frac_next;
+      mtr_count         <= mtr_boundary ? {MTR_CNT_W{1'b0}} : mtr_count + MTR_CNT_ONE;
       mtr_boundary_next <= mtr_count == mtr_count_early;
       mtr_boundary      <= mtr_boundary_next;
     end

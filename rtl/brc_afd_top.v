@@ -56,7 +56,6 @@ module brc_afd_top #(
   wire [ AFD_NUM_CLS*AFD_PROF_W-1:0] cfg_sprof;
   wire [           AFD_WEIGHT_W-1:0] cfg_s9_weight;
   wire [            AFD_FLOOR_W-1:0] cfg_s9_floor;
-  wire [            AFD_ALLOW_W-1:0] cfg_s9_allow;
   wire [             AFD_SEED_W-1:0] cfg_seed;
   wire                               cfg_seed_load;
   wire                               cfg_init_req;
@@ -88,7 +87,6 @@ module brc_afd_top #(
   wire [              AFD_KSH_W-1:0] mtr_kp;
   wire                               mtr_boundary;
   wire                               mtr_boundary_next;
-  wire [             AFD_FRAC_W-1:0] mtr_frac;
 
   // fair share
   wire [   AFD_NUM_CLS*AFD_AR_W-1:0] fs_ar;
@@ -169,7 +167,6 @@ module brc_afd_top #(
       .lk_s8_prof       (lk_s8_prof),
       .cfg_s9_weight    (cfg_s9_weight),
       .cfg_s9_floor     (cfg_s9_floor),
-      .cfg_s9_allow     (cfg_s9_allow),
       .cfg_bank         (cfg_bank),
       .cfg_gen          (cfg_gen),
       .cfg_commit       (cfg_commit),
@@ -254,8 +251,7 @@ module brc_afd_top #(
       .mtr_kc           (mtr_kc),
       .mtr_kp           (mtr_kp),
       .mtr_boundary     (mtr_boundary),
-      .mtr_boundary_next(mtr_boundary_next),
-      .mtr_frac         (mtr_frac)
+      .mtr_boundary_next(mtr_boundary_next)
   );
 
   brc_afd_fairshare #(
@@ -328,8 +324,6 @@ module brc_afd_top #(
       .lk_res_s8    (lk_res_s8),
       .cfg_s9_weight(cfg_s9_weight),
       .cfg_s9_floor (cfg_s9_floor),
-      .cfg_s9_allow (cfg_s9_allow),
-      .mtr_frac     (mtr_frac),
       .vrd_valid    (vrd_valid),
       .vrd_ready    (vrd_ready),
       .vrd_admit    (vrd_admit),

@@ -49,7 +49,6 @@
 /* shadow bank */
 #define BRC_AFD_WIN_CFG          0x100u
 #define BRC_AFD_TUPD_CFG         0x104u
-#define BRC_AFD_WIN_ALLOW        0x108u
 
 #define BRC_AFD_CLS_BASE         0x200u
 #define BRC_AFD_CLS_STRIDE       0x020u
@@ -156,8 +155,6 @@
 #define BRC_AFD_WIN_CFG_K_MASK       0x0000001Fu
 #define BRC_AFD_TUPD_CFG_N_SHIFT     0u
 #define BRC_AFD_TUPD_CFG_N_MASK      0x00FFFFFFu
-#define BRC_AFD_WIN_ALLOW_SHIFT      0u
-#define BRC_AFD_WIN_ALLOW_MASK       0x00003FFFu
 #define BRC_AFD_CLS_QUEUE_MASK       0x00FFFFFFu
 #define BRC_AFD_CLS_CTRL_INC_SH_SHIFT 0u
 #define BRC_AFD_CLS_CTRL_INC_SH_MASK  0x0000000Fu
@@ -190,7 +187,6 @@
 #define BRC_AFD_HASH_KEY_HI_RESET   0x7F4A7C15u
 #define BRC_AFD_WIN_CFG_RESET       16u
 #define BRC_AFD_TUPD_CFG_RESET      1024u
-#define BRC_AFD_WIN_ALLOW_RESET     3000u
 #define BRC_AFD_CLS_QMIN_RESET      0x00004000u
 #define BRC_AFD_CLS_QMAX_RESET      0x00010000u
 #define BRC_AFD_CLS_ARMIN_RESET     0x00000040u

@@ -24,7 +24,6 @@ bind brc_afd_config brc_afd_config_chk #(
     .cfg_limits_next({cfg_armin_next, cfg_armax_next}),
     .cfg_s9_weight(cfg_s9_weight),
     .cfg_s9_floor(cfg_s9_floor),
-    .cfg_s9_allow(cfg_s9_allow),
     .cfg_seed(cfg_seed),
     .cfg_seed_load(cfg_seed_load),
     .cfg_init_req(cfg_init_req),
@@ -66,12 +65,9 @@ bind brc_afd_config brc_afd_config_chk #(
     .cfg_bank1_weight(cfg_bank1_weight),
     .cfg_bank0_floor(cfg_bank0_floor),
     .cfg_bank1_floor(cfg_bank1_floor),
-    .cfg_bank0_allow(cfg_bank0_allow),
-    .cfg_bank1_allow(cfg_bank1_allow),
     .cfg_bank0_state({
       cfg_bank0_wshift,
       cfg_bank0_tupd,
-      cfg_bank0_allow,
       cfg_bank0_qmin,
       cfg_bank0_qmax,
       cfg_bank0_armin,
@@ -87,7 +83,6 @@ bind brc_afd_config brc_afd_config_chk #(
     .cfg_bank1_state({
       cfg_bank1_wshift,
       cfg_bank1_tupd,
-      cfg_bank1_allow,
       cfg_bank1_qmin,
       cfg_bank1_qmax,
       cfg_bank1_armin,

@@ -24,7 +24,6 @@ module brc_afd_config_chk #(
     cfg_limits_next,
     cfg_s9_weight,
     cfg_s9_floor,
-    cfg_s9_allow,
     cfg_seed,
     cfg_seed_load,
     cfg_init_req,
@@ -48,8 +47,6 @@ module brc_afd_config_chk #(
     cfg_bank1_weight,
     cfg_bank0_floor,
     cfg_bank1_floor,
-    cfg_bank0_allow,
-    cfg_bank1_allow,
     cfg_bank0_state,
     cfg_bank1_state
 );
@@ -58,7 +55,7 @@ module brc_afd_config_chk #(
   `include "brc_afd_op.vh"
   `include "brc_afd_regs.vh"
 
-  localparam int CHK_BANK_W = AFD_KSH_W + AFD_TUPD_W + AFD_ALLOW_W +
+  localparam int CHK_BANK_W = AFD_KSH_W + AFD_TUPD_W +
       AFD_NUM_CLS * (2 * AFD_QD_W + 2 * AFD_AR_W + 3 * AFD_SHIFT_W + 2 * AFD_PROF_W) +
       AFD_NUM_PROF * (AFD_WEIGHT_W + AFD_FLOOR_W);
   localparam int CHK_ACTIVE_W = AFD_TUPD_W + AFD_NUM_CLS * (2 * AFD_QD_W + 3 * AFD_SHIFT_W + 2 * AFD_PROF_W);
@@ -92,7 +89,6 @@ module brc_afd_config_chk #(
   input logic [CHK_LIMITS_W-1:0] cfg_limits_next;
   input logic [AFD_WEIGHT_W-1:0] cfg_s9_weight;
   input logic [AFD_FLOOR_W-1:0] cfg_s9_floor;
-  input logic [AFD_ALLOW_W-1:0] cfg_s9_allow;
   input logic [AFD_SEED_W-1:0] cfg_seed;
   input logic cfg_seed_load;
   input logic cfg_init_req;
@@ -118,8 +114,6 @@ module brc_afd_config_chk #(
   input logic [AFD_NUM_PROF*AFD_WEIGHT_W-1:0] cfg_bank1_weight;
   input logic [AFD_NUM_PROF*AFD_FLOOR_W-1:0] cfg_bank0_floor;
   input logic [AFD_NUM_PROF*AFD_FLOOR_W-1:0] cfg_bank1_floor;
-  input logic [AFD_ALLOW_W-1:0] cfg_bank0_allow;
-  input logic [AFD_ALLOW_W-1:0] cfg_bank1_allow;
   input logic [CHK_BANK_W-1:0] cfg_bank0_state;
   input logic [CHK_BANK_W-1:0] cfg_bank1_state;
 
@@ -153,9 +147,6 @@ module brc_afd_config_chk #(
   logic [ AFD_FLOOR_W-1:0] floor_s8;
   logic [AFD_WEIGHT_W-1:0] weight_s9;
   logic [ AFD_FLOOR_W-1:0] floor_s9;
-  logic [ AFD_ALLOW_W-1:0] allow_s8;
-  logic [ AFD_ALLOW_W-1:0] allow_s9;
-  logic [ AFD_ALLOW_W-1:0] shadow_allow;
   logic [  AFD_SEED_W-1:0] seed_q;
   logic                    seed_write;
 
@@ -164,7 +155,6 @@ module brc_afd_config_chk #(
   assign addr = {apb_paddr[11:2], 2'b00};
   assign full_strobe = apb_pstrb == 4'b1111;
   assign shadow_addr = (addr == AFD_REG_WIN_CFG) || (addr == AFD_REG_TUPD_CFG) ||
-      (addr == AFD_REG_WIN_ALLOW) ||
       ((addr >= AFD_REG_CLS_BASE) && (addr < CHK_CLS_END)) ||
       ((addr >= AFD_REG_PROF_BASE) && (addr < CHK_PROF_END));
   assign active_state = cfg_bank ? cfg_bank1_state : cfg_bank0_state;
@@ -179,8 +169,6 @@ module brc_afd_config_chk #(
   assign floor_s8 = lk_s8_prof_bank ?
       cfg_bank1_floor[int'(lk_s8_prof)*AFD_FLOOR_W+:AFD_FLOOR_W] :
       cfg_bank0_floor[int'(lk_s8_prof)*AFD_FLOOR_W+:AFD_FLOOR_W];
-  assign allow_s8 = lk_s8_prof_bank ? cfg_bank1_allow : cfg_bank0_allow;
-  assign shadow_allow = cfg_bank ? cfg_bank0_allow : cfg_bank1_allow;
   assign seed_write = write_access && full_strobe && addr == AFD_REG_LFSR_SEED;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,7 +202,6 @@ module brc_afd_config_chk #(
       limits_next_q <= '0;
       weight_s9 <= '0;
       floor_s9 <= '0;
-      allow_s9 <= '0;
       seed_q <= AFD_RST_LFSR_SEED;
     end else begin
       access_q <= access;
@@ -234,7 +221,6 @@ module brc_afd_config_chk #(
       limits_next_q <= cfg_limits_next;
       weight_s9 <= weight_s8;
       floor_s9 <= floor_s8;
-      allow_s9 <= allow_s8;
       seed_q <= cfg_seed;
     end
   end
@@ -302,7 +288,7 @@ module brc_afd_config_chk #(
   // profile read of the op at S8
   a_profile_registered :
   assert property (@(posedge clk) disable iff (in_reset)
-      cfg_s9_weight == weight_s9 && cfg_s9_floor == floor_s9 && cfg_s9_allow == allow_s9);
+      cfg_s9_weight == weight_s9 && cfg_s9_floor == floor_s9);
 
   // an op reads the bank it was stamped with, so a bank that is not active is read only before
   // the refill that follows its commit
@@ -351,23 +337,6 @@ module brc_afd_config_chk #(
   a_banks_equal_after_refill :
   assert property (@(posedge clk) disable iff (in_reset)
       refill_q |-> cfg_bank0_state == cfg_bank1_state);
-
-  // window allowance, banked like the other shadow registers
-  a_allow_write :
-  assert property (@(posedge clk) disable iff (in_reset)
-      write_access && full_strobe && addr == AFD_REG_WIN_ALLOW && !cfg_commit_pending
-      |=> !apb_pslverr && shadow_allow == $past(apb_pwdata[AFD_ALLOW_W-1:0]));
-
-  a_allow_read :
-  assert property (@(posedge clk) disable iff (in_reset)
-      access && !apb_pwrite && addr == AFD_REG_WIN_ALLOW
-      |=> !apb_pslverr && apb_prdata == 32'($past(shadow_allow)));
-
-  // both banks hold the reset value in the first cycle after reset
-  a_allow_reset :
-  assert property (@(posedge clk)
-      $fell(in_reset) |-> $past(cfg_bank0_allow) == AFD_RST_WIN_ALLOW &&
-      $past(cfg_bank1_allow) == AFD_RST_WIN_ALLOW);
 
   // lfsr seed, 31 bits and never zero
   a_seed_nonzero :
@@ -467,10 +436,6 @@ module brc_afd_config_chk #(
 
   c_seed_high_bit :
   cover property (@(posedge clk) disable iff (in_reset) seed_write && apb_pwdata[31]);
-
-  c_allow_write :
-  cover property (@(posedge clk) disable iff (in_reset)
-      write_access && addr == AFD_REG_WIN_ALLOW && !cfg_commit_pending);
 
   c_cmd_result :
   cover property (@(posedge clk) disable iff (in_reset) lk_cres_valid);

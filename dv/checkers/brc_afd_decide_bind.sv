@@ -10,8 +10,6 @@ bind brc_afd_decide brc_afd_decide_chk u_decide_chk (
     .res_r_s8         (lk_res_s8[AFD_RS_CPREV+:AFD_CNT_W]),
     .cfg_s9_weight    (cfg_s9_weight),
     .cfg_s9_floor     (cfg_s9_floor),
-    .cfg_s9_allow     (cfg_s9_allow),
-    .mtr_frac         (mtr_frac),
     .vrd_valid        (vrd_valid),
     .vrd_ready        (vrd_ready),
     .vrd_admit        (vrd_admit),

@@ -10,8 +10,6 @@ module brc_afd_decide_chk (
     input logic [27:0] res_r_s8,
     input logic [15:0] cfg_s9_weight,
     input logic [20:0] cfg_s9_floor,
-    input logic [13:0] cfg_s9_allow,
-    input logic [ 7:0] mtr_frac,
     input logic        vrd_valid,
     input logic        vrd_ready,
     input logic        vrd_admit,
@@ -49,37 +47,24 @@ module brc_afd_decide_chk (
     return a < b ? a : b;
   endfunction
 
-  function automatic rule_t rule(count_t w, count_t ar, count_t floor, count_t allow, count_t f,
-                                 count_t kc, count_t kp, count_t u, count_t r, count_t c);
-    count_t a14, aprev, acur, arel, fel, ael, factor;
-    logic over, gate, drop_r, drop_c;
+  function automatic rule_t rule(count_t w, count_t ar, count_t floor, count_t kc, count_t kp,
+                                 count_t u, count_t r, count_t c);
+    count_t a14, aprev, acur, factor;
+    logic drop_r, drop_c;
     a14 = larger((w * ar) >> 11, floor);
     aprev = smaller(a14 << kp, COUNT_MAX);
     acur = smaller(a14 << kc, COUNT_MAX);
-    arel = (ar * (f + 1)) >> 8;
-    fel = (floor * (f + 1)) >> 8;
-    ael = smaller(larger((w * arel) >> 11, fel) << kc, COUNT_MAX) + smaller(allow, acur >> 3);
     factor = 65536 - u;
-    over = c > smaller(ael, acur);
-    gate = over || r > 2 * aprev;
-    drop_r = gate && (aprev << 16) < r * factor;
+    drop_r = (aprev << 16) < r * factor;
     drop_c = (acur << 16) < c * factor;
     return '{
         drop: drop_r || drop_c,
-        hold: over && w != 0,
+        hold: c > acur && w != 0,
         allotted: r <= aprev && c <= acur,
-        over: over,
+        over: c > acur,
         weighted: w != 0
     };
   endfunction
-
-  // window fraction of the op at s9, taken at s0
-  logic [7:0] frac_line[9];
-
-  always_ff @(posedge clk) begin
-    frac_line[0] <= mtr_frac;
-    for (int i = 1; i < 9; i++) frac_line[i] <= frac_line[i-1];
-  end
 
   // fields of the op at s9
   logic valid_s9, valid_s10, valid_s11, valid_s12;
@@ -118,8 +103,6 @@ module brc_afd_decide_chk (
       count_t'(cfg_s9_weight),
       count_t'(ar_s9),
       count_t'(cfg_s9_floor),
-      count_t'(cfg_s9_allow),
-      count_t'(frac_line[8]),
       count_t'(kc_s9),
       count_t'(kp_s9),
       count_t'(sample_s9),

@@ -10,6 +10,5 @@ bind brc_afd_meter brc_afd_meter_chk #(
     .mtr_kp           (mtr_kp),
     .mtr_boundary     (mtr_boundary),
     .mtr_boundary_next(mtr_boundary_next),
-    .mtr_count        (mtr_count),
-    .mtr_frac         (mtr_frac)
+    .mtr_count        (mtr_count)
 );

@@ -10,8 +10,7 @@ module brc_afd_meter_chk #(
     input logic [        2:0] mtr_kp,
     input logic               mtr_boundary,
     input logic               mtr_boundary_next,
-    input logic [       19:0] mtr_count,
-    input logic [        7:0] mtr_frac
+    input logic [       19:0] mtr_count
 );
 
   localparam logic [2:0] KSH_MAX = 3'd6;
@@ -91,32 +90,6 @@ module brc_afd_meter_chk #(
       mtr_boundary_next
   ))
   else $error("boundary without boundary_next in the cycle before");
-
-  // window fraction
-  a_frac_of_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(mtr_frac) == 32'(mtr_count) >> (32'd6 + 32'(mtr_kc)))
-  else $error("window fraction %0d at count %0d kc %0d", mtr_frac, mtr_count, mtr_kc);
-
-  a_frac_full_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) mtr_boundary |-> mtr_frac == 8'hff)
-  else $error("window fraction %0d in a boundary cycle", mtr_frac);
-
-  a_frac_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) mtr_boundary |=> mtr_frac == 8'd0)
-  else $error("window fraction %0d after a boundary", mtr_frac);
-
-  a_frac_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && !$past(
-      mtr_boundary
-  ) |-> mtr_frac == $past(
-      mtr_frac
-  ) || mtr_frac == $past(
-      mtr_frac
-  ) + 8'd1)
-  else $error("window fraction moved from %0d to %0d inside a window", $past(mtr_frac), mtr_frac);
 
   c_boundary :
   cover property (@(posedge clk) disable iff (!rst_n) mtr_boundary);

@@ -33,8 +33,6 @@ localparam AFD_SHIFT_W = `AFD_SHIFT_W;
 localparam AFD_TUPD_W = `AFD_TUPD_W;
 localparam AFD_LFSR_W = `AFD_LFSR_W;
 localparam AFD_SEED_W = `AFD_SEED_W;
-localparam AFD_FRAC_W = `AFD_FRAC_W;
-localparam AFD_ALLOW_W = `AFD_ALLOW_W;
 localparam AFD_AGE_W = `AFD_AGE_W;
 
 // statistics

@@ -35,7 +35,6 @@ localparam [11:0] AFD_REG_AR_STATUS = 12'h0c0;
 // shadow bank
 localparam [11:0] AFD_REG_WIN_CFG = 12'h100;
 localparam [11:0] AFD_REG_TUPD_CFG = 12'h104;
-localparam [11:0] AFD_REG_WIN_ALLOW = 12'h108;
 
 // class c at AFD_REG_CLS_BASE + AFD_REG_CLS_STRIDE * c
 localparam [11:0] AFD_REG_CLS_BASE = 12'h200;
@@ -102,7 +101,6 @@ localparam [31:0] AFD_RST_HASH_KEY_LO = 32'h9e37_79b9;
 localparam [31:0] AFD_RST_HASH_KEY_HI = 32'h7f4a_7c15;
 localparam [4:0] AFD_RST_WIN_K = 5'd16;
 localparam [23:0] AFD_RST_TUPD = 24'd1024;
-localparam [13:0] AFD_RST_WIN_ALLOW = 14'd3000;
 localparam [23:0] AFD_RST_QMIN = 24'h00_4000;
 localparam [23:0] AFD_RST_QMAX = 24'h01_0000;
 localparam [23:0] AFD_RST_ARMIN = 24'h00_0040;

@@ -33,8 +33,6 @@
 `define AFD_TUPD_W 24
 `define AFD_LFSR_W 16
 `define AFD_SEED_W 31
-`define AFD_FRAC_W 8
-`define AFD_ALLOW_W 14
 `define AFD_AGE_W 8
 
 // apb completer
