@@ -95,11 +95,6 @@ export CTS_CLUSTER_DIAMETER = 6
 export CTS_BUF_LIST = BUFx4_ASAP7_75t_R BUFx8_ASAP7_75t_R BUFx12f_ASAP7_75t_R
 export POST_CTS_TCL = $(BRC_ROOT)/syn/store_clock.tcl
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude top:*
-# The unbuffered wires to the bank clock pins come out up to 37 ps later at
-# the fast corner after extraction than on the estimated wires, so padded
-# bank inputs ended that far below the margin. Adding delay to the register
-# tree would only let the repair pad less, so the margin is raised here.
-export HOLD_SLACK_MARGIN = 55
 else
 export CORE_UTILIZATION ?= 40
 endif
