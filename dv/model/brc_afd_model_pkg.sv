@@ -15,11 +15,8 @@ package brc_afd_model_pkg;
     bit [13:0] len;
     bit [27:0] r, c;
     bit [27:0] aprev, acur;
-    bit [28:0] ael;
-    bit over;
     bit hold;
     bit [15:0] u;
-    bit [7:0] frac;
   } brc_afd_verdict_t;
 
   localparam int unsigned AFD_M_SETS = 4096;
@@ -99,22 +96,15 @@ package brc_afd_model_pkg;
 
   // drop rule, returns admit
   function automatic bit afd_drop_rule(bit [15:0] weight, bit [20:0] floor, bit [23:0] ar,
-                                       int unsigned kc, int unsigned kp, bit [7:0] frac,
-                                       bit [13:0] allow, bit [15:0] u, bit [27:0] r,
-                                       bit [27:0] c, output bit [27:0] aprev,
-                                       output bit [27:0] acur, output bit [28:0] ael,
-                                       output bit over, output bit hold);
+                                       int unsigned kc, int unsigned kp, bit [15:0] u,
+                                       bit [27:0] r, bit [27:0] c, output bit [27:0] aprev,
+                                       output bit [27:0] acur, output bit hold);
     longint unsigned a14;
     longint unsigned ap;
     longint unsigned ac;
-    longint unsigned ar_el;
-    longint unsigned floor_el;
-    longint unsigned ae;
-    longint unsigned bound;
     longint unsigned rr;
     longint unsigned cc;
     longint unsigned factor;
-    bit gate;
     bit drop_r;
     bit drop_c;
     rr = {36'd0, r};
@@ -130,24 +120,11 @@ package brc_afd_model_pkg;
     if (ap > AFD_M_CNT_MAX) ap = AFD_M_CNT_MAX;
     if (ac > AFD_M_CNT_MAX) ac = AFD_M_CNT_MAX;
 
-    // allotment of the elapsed part of the window, with the allowance capped at Acur / 8
-    ar_el    = ({40'd0, ar} * ({56'd0, frac} + 1)) >> 8;
-    floor_el = ({43'd0, floor} * ({56'd0, frac} + 1)) >> 8;
-    ae = ({48'd0, weight} * ar_el) >> 11;
-    if (ae < floor_el) ae = floor_el;
-    ae = ae << kc;
-    if (ae > AFD_M_CNT_MAX) ae = AFD_M_CNT_MAX;
-    ae = ae + (({50'd0, allow} < (ac >> 3)) ? {50'd0, allow} : (ac >> 3));
-
-    bound  = (ae < ac) ? ae : ac;
-    over   = cc > bound;
-    gate   = over || (rr > 2 * ap);
-    drop_r = gate && ((ap << 16) < rr * factor);
+    drop_r = (ap << 16) < rr * factor;
     drop_c = (ac << 16) < cc * factor;
-    hold   = over && (weight != 0);
+    hold   = (cc > ac) && (weight != 0);
     aprev  = ap[27:0];
     acur   = ac[27:0];
-    ael    = ae[28:0];
     return !(drop_r || drop_c);
   endfunction
 
@@ -176,7 +153,6 @@ package brc_afd_model_pkg;
     // configuration banks
     bit [4:0] bk_k[2];
     bit [23:0] bk_tupd[2];
-    bit [13:0] bk_allow[2];
     bit [23:0] bk_qmin[2][8];
     bit [23:0] bk_qmax[2][8];
     bit [23:0] bk_armin[2][8];
@@ -337,7 +313,6 @@ package brc_afd_model_pkg;
     local function void bank_defaults(int unsigned b);
       bk_k[b]    = 5'd16;
       bk_tupd[b] = 24'd1024;
-      bk_allow[b] = 14'd3000;
       for (int c = 0; c < 8; c++) begin
         bk_qmin[b][c]  = 24'h00_4000;
         bk_qmax[b][c]  = 24'h01_0000;
@@ -561,10 +536,8 @@ package brc_afd_model_pkg;
       end
 
       v.u     = lfsr[15:0];
-      v.frac  = 8'(win_cnt >> (kc + 6));
       v.admit = afd_drop_rule(bk_weight[act][prof], bk_floor[act][prof], fs_ar[cls], kc, kp,
-                              v.frac, bk_allow[act], v.u, v.r, v.c, v.aprev, v.acur, v.ael,
-                              v.over, v.hold);
+                              v.u, v.r, v.c, v.aprev, v.acur, v.hold);
       v.cls = cls;
       v.gen = gen;
       v.accept_cycle = cyc;
@@ -1015,7 +988,6 @@ package brc_afd_model_pkg;
     local function void copy_bank(int unsigned from, int unsigned to);
       bk_k[to]    = bk_k[from];
       bk_tupd[to] = bk_tupd[from];
-      bk_allow[to] = bk_allow[from];
       for (int c = 0; c < 8; c++) begin
         bk_qmin[to][c]  = bk_qmin[from][c];
         bk_qmax[to][c]  = bk_qmax[from][c];
@@ -1246,11 +1218,6 @@ package brc_afd_model_pkg;
               if (wdata[23:0] < 8) err = 1;
               else bk_tupd[sb] = wdata[23:0];
             end
-          end
-          12'h108: begin
-            shadow = 1;
-            rd = {18'd0, bk_allow[sb]};
-            if (write && !err && !commit_pending_now()) bk_allow[sb] = wdata[13:0];
           end
           default: mapped = 0;
         endcase

@@ -44,7 +44,6 @@ package brc_afd_tb_pkg;
   localparam bit [11:0] TB_AR_STATUS = 12'h0c0;
   localparam bit [11:0] TB_WIN_CFG = 12'h100;
   localparam bit [11:0] TB_TUPD_CFG = 12'h104;
-  localparam bit [11:0] TB_WIN_ALLOW = 12'h108;
   localparam bit [11:0] TB_CLS_BASE = 12'h200;
   localparam bit [11:0] TB_CLS_QMIN = 12'h000;
   localparam bit [11:0] TB_CLS_QMAX = 12'h004;
@@ -68,7 +67,6 @@ package brc_afd_tb_pkg;
   localparam int unsigned TB_AGE_RESET = (TB_AGE_MAX < 16) ? TB_AGE_MAX : 16;
   localparam bit [23:0] TB_ARMAX_RESET = 24'h82_3555;
   localparam bit [23:0] TB_ARMIN_RESET = 24'h00_0040;
-  localparam bit [13:0] TB_WIN_ALLOW_RESET = 14'd3000;
 
   function automatic bit [11:0] cls_reg(int c, bit [11:0] offset);
     return TB_CLS_BASE + 12'(32 * c) + offset;
@@ -780,7 +778,7 @@ package brc_afd_tb_pkg;
                     p.vrd_gen
                 ),
                 $sformatf(
-                    ", model admit %0b shared %0b flow %0h class %0d gen %0d (r %0d aprev %0d c %0d acur %0d ael %0d u %0d)",
+                    ", model admit %0b shared %0b flow %0h class %0d gen %0d (r %0d aprev %0d c %0d acur %0d hold %0b u %0d)",
                     v.admit,
                     v.shared,
                     v.flow,
@@ -790,7 +788,7 @@ package brc_afd_tb_pkg;
                     v.aprev,
                     v.c,
                     v.acur,
-                    v.ael,
+                    v.hold,
                     v.u
                 )
                 });

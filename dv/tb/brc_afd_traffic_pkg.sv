@@ -334,7 +334,6 @@ package brc_afd_traffic_pkg;
   endfunction
 
   function automatic longint unsigned r_threshold(brc_afd_verdict_t v);
-    if (!v.over && !(64'(v.r) > 2 * 64'(v.aprev))) return 0;
     return drop_threshold(v.r, v.aprev);
   endfunction
 

@@ -95,20 +95,16 @@ package brc_afd_lfsr_tests_pkg;
   endclass
 
   // number of samples u out of 2^16 that drop a descriptor with these counts: drop_c holds for
-  // 2^16 - u above Acur 2^16 / C, and drop_r, while the flow is over or R is above 2 Aprev, for
-  // 2^16 - u above Aprev 2^16 / R
+  // 2^16 - u above Acur 2^16 / C, and drop_r for 2^16 - u above Aprev 2^16 / R
   function automatic longint unsigned drop_samples(brc_afd_verdict_t v);
     longint unsigned limit;
     longint unsigned worst;
-    bit              gate;
     worst = 0;
     if (v.c != 0) begin
       limit = (64'(v.acur) << 16) / 64'(v.c);
       if (limit < 65536) worst = 65536 - limit;
     end
-    gate = 64'(v.c) > ((64'(v.ael) < 64'(v.acur)) ? 64'(v.ael) : 64'(v.acur)) ||
-        64'(v.r) > 2 * 64'(v.aprev);
-    if (gate && v.r != 0) begin
+    if (v.r != 0) begin
       limit = (64'(v.aprev) << 16) / 64'(v.r);
       if (limit < 65536 && 65536 - limit > worst) worst = 65536 - limit;
     end
@@ -117,11 +113,8 @@ package brc_afd_lfsr_tests_pkg;
 
   // the rule for one sample
   function automatic bit rule_admit(brc_afd_verdict_t v, bit [16:0] factor);
-    bit gate;
-    gate = 64'(v.c) > ((64'(v.ael) < 64'(v.acur)) ? 64'(v.ael) : 64'(v.acur)) ||
-        64'(v.r) > 2 * 64'(v.aprev);
     return !((64'(v.acur) << 16) < 64'(v.c) * 64'(factor) ||
-             (gate && (64'(v.aprev) << 16) < 64'(v.r) * 64'(factor)));
+             (64'(v.aprev) << 16) < 64'(v.r) * 64'(factor));
   endfunction
 
   function automatic real admit_chance(brc_afd_verdict_t v);
@@ -321,9 +314,8 @@ package brc_afd_lfsr_tests_pkg;
           fail($sformatf("no verdict for the descriptor planned in %0d", marked[n]));
           continue;
         end
-        $display("case %0d: seed 0x%08h u %0d r %0d c %0d aprev %0d acur %0d ael %0d admit %0b", n,
-                 cases[n].seed, r.pred.u, r.pred.r, r.pred.c, r.pred.aprev, r.pred.acur,
-                 r.pred.ael, r.admit);
+        $display("case %0d: seed 0x%08h u %0d r %0d c %0d aprev %0d acur %0d admit %0b", n,
+                 cases[n].seed, r.pred.u, r.pred.r, r.pred.c, r.pred.aprev, r.pred.acur, r.admit);
         check(r.pred.u == cases[n].seed[15:0] && r.pred.c == 28'd100001 &&
               r.pred.acur == 28'd100000, $sformatf(
               "case %0d: u %0d c %0d acur %0d, not the planned sample", n, r.pred.u, r.pred.c,
@@ -341,10 +333,9 @@ package brc_afd_lfsr_tests_pkg;
   endclass
 
   // One flow in every cycle. A descriptor of 1,004 bytes in the first cycle of every 1/256 of the
-  // window and of zero bytes in the others keeps C at 1,004 (f + 1), above Ael = 1,000 (f + 1)
-  // from AR = 2048000, weight 1 and no allowance, so the flow is always over, and from its second
-  // window on R = 257,024 against Aprev = 256,000 drops every descriptor for 262 of the 65,536
-  // samples, about 1/250.
+  // window and of zero bytes in the others gives, from AR = 2048000 and weight 1, R = 257,024
+  // against Aprev = 256,000 from the second window on, which drops every descriptor for 262 of
+  // the 65,536 samples, about 1/250.
   class stim_drop_pairs extends lfsr_stim;
     bit [63:0] flow;
     int        left;
@@ -385,7 +376,7 @@ package brc_afd_lfsr_tests_pkg;
     virtual task body();
       stim_drop_pairs stim;
       int             drops;
-      int             over;
+      int             above;
       int             pairs     [5];
       int             trials    [5];
       real            rate;
@@ -401,7 +392,6 @@ package brc_afd_lfsr_tests_pkg;
       set_window(14);
       write_expect(cls_reg(1, TB_CLS_ARMIN), 32'(FIXED_AR));
       write_expect(cls_reg(1, TB_CLS_ARMAX), 32'(FIXED_AR));
-      write_expect(TB_WIN_ALLOW, 0);
       write_expect(TB_COMMIT, 1);
       wait_init_done();
       while (env.gen == 0) tick();
@@ -413,31 +403,36 @@ package brc_afd_lfsr_tests_pkg;
       dropped = new[DESCRIPTORS];
       rule_rate = 0.0;
       drops = 0;
-      over = 0;
+      above = 0;
       foreach (pairs[j]) begin
         pairs[j]  = 0;
         trials[j] = 0;
       end
       foreach (stim.results[k]) begin
         lfsr_result_t r;
+        int           part;
         r = stim.results[k];
-        if (r.pred.c != 28'(1004 * (int'(r.pred.frac) + 1)) || r.pred.shared) begin
-          fail($sformatf("descriptor %0d: c %0d at fraction %0d, the stimulus is out of step", k,
-                         r.pred.c, r.pred.frac));
+
+        // windows of 2^14 cycles start at multiples of 2^14 after the commit
+        part = int'((r.pred.accept_cycle % 64'd16384) >> 6);
+        if (r.pred.c != 28'(1004 * (part + 1)) || r.pred.shared) begin
+          fail($sformatf("descriptor %0d: c %0d in 1/256 %0d, the stimulus is out of step", k,
+                         r.pred.c, part));
           break;
         end
         if (k < FIRST_WINDOW) continue;
         dropped[k-FIRST_WINDOW] = !r.admit;
         if (!r.admit) drops++;
-        if (r.pred.over) over++;
+        if (r.pred.r == 28'd257024 && r.pred.aprev == 28'd256000) above++;
         rule_rate += 1.0 - admit_chance(r.pred);
       end
       rate = real'(drops) / real'(DESCRIPTORS);
       rule_rate = rule_rate / real'(DESCRIPTORS);
-      $display("%0d descriptors, %0d over, %0d drops, drop rate %.6f, rule %.6f", DESCRIPTORS,
-               over, drops, rate, rule_rate);
+      $display("%0d descriptors, %0d with R above Aprev, %0d drops, drop rate %.6f, rule %.6f",
+               DESCRIPTORS, above, drops, rate, rule_rate);
       check(drops >= 300, $sformatf("only %0d drops", drops));
-      check(over == DESCRIPTORS, $sformatf("%0d of %0d descriptors over", over, DESCRIPTORS));
+      check(above == DESCRIPTORS, $sformatf("%0d of %0d descriptors with R = 257,024 above Aprev",
+                                            above, DESCRIPTORS));
 
       for (int j = 1; j <= 4; j++) begin
         real conditional;
@@ -460,8 +455,9 @@ package brc_afd_lfsr_tests_pkg;
   endclass
 
   // X halves its rate inside a window while the averaged queue of class 2 is below QMIN, so its
-  // R stays above Aprev while its C stays within Ael; class 3 holds two flows at half their
-  // share, and class 5 sends one descriptor in the first window of the test only
+  // R stays above Aprev while its C stays within Acur, and doubles it in the next window, where
+  // its C passes Acur about halfway; class 3 holds two flows at half their share, and class 5
+  // sends one descriptor in the first window of the test only
   class stim_held extends lfsr_stim;
     bit [63:0] halving;
     bit [63:0] light   [2];
@@ -587,13 +583,15 @@ package brc_afd_lfsr_tests_pkg;
       stim.on = 0;
 
       // AR of classes 3 and 5 from position 200 of window 0 to the end of window 1, and of class 2
-      // from position 1,200 of window 1, with no flow held and traffic seen
+      // from position 1,200 of window 1 to position 600 of window 2, with no flow held and traffic
+      // seen
       foreach (settled[i]) settled[i] = 0;
       rising = 0;
       foreach (reads[n]) begin
         for (int i = 0; i < 3; i++) begin
           bit counts;
-          counts = (i == 0) ? (reads[n].window == 1 && reads[n].position >= 1200) :
+          counts = (i == 0) ? ((reads[n].window == 1 && reads[n].position >= 1200) ||
+                               (reads[n].window == 2 && reads[n].position < 600)) :
               ((reads[n].window == 0 && reads[n].position >= 200) || reads[n].window == 1 ||
                (i == 1 && reads[n].window == 2));
           if (!counts) continue;
@@ -612,7 +610,8 @@ package brc_afd_lfsr_tests_pkg;
             "AR of class 5 did not rise after a window without traffic: 0x%06h after 0x%06h",
             last[2], settled[2]));
 
-      // the case really occurred: X above Aprev but within Ael all through the halved window
+      // the case really occurred: X above Aprev and not held all through the halved window, where
+      // drop_r still applies
       halved_over = 0;
       halved_drops = 0;
       doubled_held = 0;
@@ -622,9 +621,7 @@ package brc_afd_lfsr_tests_pkg;
         r = stim.results[k];
         if (r.sig != stim.halving) continue;
         window = stim.window_of(r.pred.accept_cycle) - first;
-        if (window == 1 && r.pred.r > r.pred.aprev && r.pred.r <= 2 * r.pred.aprev &&
-            !r.pred.hold)
-          halved_over++;
+        if (window == 1 && r.pred.r > r.pred.aprev && !r.pred.hold) halved_over++;
         if (window == 1 && !r.admit) halved_drops++;
         if (window == 2 && r.pred.hold) doubled_held++;
       end
@@ -634,107 +631,74 @@ package brc_afd_lfsr_tests_pkg;
                doubled_held, settled[0], last[0], rising);
       $display("AR of class 3 0x%06h; class 5 0x%06h, then 0x%06h after a window without traffic",
                settled[1], settled[2], last[2]);
-      check(halved_over > 400 && halved_drops == 0, $sformatf(
+      check(halved_over > 400 && halved_drops > 0, $sformatf(
             "halved window: %0d descriptors above Aprev and not held, %0d dropped", halved_over,
             halved_drops));
       check(doubled_held > 0, "X never held in the doubled window");
     endtask
   endclass
 
-  // WIN_ALLOW through two commits. Class 1 runs at AR = 2048000, so Acur = Aprev = 256,000 and
-  // Ael = 1,000 (f + 1) + ALLOW. A new flow sends 512,000 bytes, twice Aprev, in the window that
-  // ends at the swap, then 300 bytes in every cycle from b-8 to b+8, so after the swap drop_r
-  // applies exactly while C is above Ael, which ALLOW decides.
-  class test_win_allow_commit extends brc_afd_test;
+  // LFSR_SEED fields, then seed loads under traffic. Class 1 runs at AR = 2048000, so Acur = Aprev
+  // = 256,000. A new flow sends 509,300 bytes in one window and 300 bytes in every cycle from w-8
+  // to w+8 of the next, where a seed write completes in w. The descriptor of w takes u from the
+  // seed, so it is dropped on R with u = 0 and admitted with u = 65535.
+  class test_lfsr_seed_register extends brc_afd_test;
     localparam bit [23:0] FIXED_AR = 24'd2048000;
     localparam longint unsigned WINDOW = 16384;
 
     function new();
-      super.new("win_allow_commit");
+      super.new("lfsr_seed_register");
     endfunction
 
     virtual function longint unsigned budget();
       return 160_000;
     endfunction
 
-    task swap_and_check(lfsr_stim_at stim, bit [13:0] allow_before, bit [13:0] allow_after);
+    task load_and_check(lfsr_stim_at stim, bit [30:0] seed, bit exp_admit);
       bit              [63:0] flow;
       longint unsigned        b;
-      int                     ids  [$];
+      longint unsigned        w;
       int                     from;
-      int                     seen [3] = '{0, 0, 0};
+      int                     loaded;
       bit                     err;
-      bit              [31:0] data;
 
-      write_expect(TB_WIN_ALLOW, 32'(allow_after));
-      read_expect(TB_WIN_ALLOW, 32'(allow_after));
       flow = env.rng.next64();
       b = env.next_boundary();
       if (b + 1000 < env.tcycle + WINDOW + 100) b += WINDOW;
       for (int i = 0; i < 50; i++) stim.add(b + 1 - WINDOW + 1000 + 20 * i, flow, 3'd1, 14'd10186);
-      for (longint unsigned t = b - 8; t <= b + 8; t++) stim.add(t, flow, 3'd1, 14'd300);
+      w = b + 1000;
+      for (longint unsigned t = w - 8; t <= w + 8; t++) stim.add(t, flow, 3'd1, 14'd300);
 
-      // the commit is requested inside the window that ends at b
-      while (env.tcycle < b + 1 - WINDOW + 2500) tick();
-      write_expect(TB_COMMIT, 1);
-      write_expect(TB_WIN_ALLOW, 32'd1234, 1);
-      read_expect(TB_WIN_ALLOW, 32'(allow_after));
-      read_expect(TB_STATUS, 32'h2, 32'h2);
-
-      // the shadow reads the old active bank from b+1 until its refill at the end of b+13; the
-      // seed write gives u = 0 to the descriptor of b+4
-      while (env.tcycle + 10 < b) tick();
-      ids.push_back(env.apb_post(0, TB_WIN_ALLOW, 0, 4'hf, longint'(b) - 6));
-      ids.push_back(env.apb_post(0, TB_WIN_ALLOW, 0));
-      void'(env.apb_post(1, TB_LFSR_SEED, 32'h0001_0000, 4'hf, longint'(b) + 2));
-      for (int i = 0; i < 6; i++) ids.push_back(env.apb_post(0, TB_WIN_ALLOW, 0));
-      foreach (ids[i]) begin
-        longint unsigned e;
-        bit [13:0]       exp;
-        int              phase;
-        apb_wait(ids[i], err, data);
-        e = env.apb_rsp[ids[i]].complete_cycle - 1;
-        phase = (e <= b) ? 0 : ((e <= b + 13) ? 1 : 2);
-        exp = (phase == 1) ? allow_before : allow_after;
-        seen[phase]++;
-        check(!err && data == 32'(exp), $sformatf(
-              "WIN_ALLOW read in %0d (boundary %0d): 0x%08h, expected %0d", e, b, data, exp));
-      end
-      check(seen[0] > 0 && seen[1] > 0 && seen[2] > 0, $sformatf(
-            "WIN_ALLOW reads around the swap: %0d before, %0d until the refill, %0d after",
-            seen[0], seen[1], seen[2]));
+      while (env.tcycle + 10 < w) tick();
+      write_at(w, TB_LFSR_SEED, {1'b0, seed}, err);
+      check(!err, $sformatf("LFSR_SEED write of 0x%08h refused", seed));
+      read_expect(TB_LFSR_SEED, {1'b0, seed});
       wait_cycles(40);
 
-      // Ael of each descriptor from its own window fraction and the ALLOW of its bank, and its
-      // verdict from the rule with its sample
+      // every verdict of the flow from the rule with its own sample
       from = 0;
+      loaded = 0;
       foreach (stim.results[k]) if (stim.results[k].sig == flow) begin
         lfsr_result_t    r;
         longint unsigned t;
-        longint unsigned start;
-        bit [13:0]       allow;
-        longint unsigned ael;
-        bit              exp_admit;
+        bit              exp;
         r = stim.results[k];
         t = r.pred.accept_cycle;
-        start = (t <= b) ? b + 1 - WINDOW : b + 1;
-        allow = (t <= b) ? allow_before : allow_after;
-        ael = 1000 * (((t - start) >> 6) + 1) + 64'(allow);
-        exp_admit = rule_admit(r.pred, 17'h10000 - 17'(r.pred.u));
+        exp = rule_admit(r.pred, 17'h10000 - 17'(r.pred.u));
         from++;
-        check(r.pred.gen == 8'(env.gen - ((t <= b) ? 1 : 0)) && 64'(r.pred.ael) == ael &&
-              r.pred.acur == 28'd256000 && r.admit == exp_admit, $sformatf(
-              "descriptor in %0d (boundary %0d): gen %0d ael %0d admit %0b, expected ael %0d admit %0b",
-              t, b, r.pred.gen, r.pred.ael, r.admit, ael, exp_admit));
-        if (t > b && t <= b + 8)
-          check(r.pred.over == (allow_after == 0 && t >= b + 4), $sformatf(
-                "descriptor in b+%0d: over %0b with ALLOW %0d", t - b, r.pred.over, allow_after));
-        if (t == b + 4)
-          check(r.pred.u == 0 && r.admit == (allow_after != 0), $sformatf(
-                "descriptor in b+4 with u %0d admit %0b under ALLOW %0d", r.pred.u, r.admit,
-                allow_after));
+        check(r.pred.acur == 28'd256000 && r.admit == exp, $sformatf(
+              "descriptor in %0d (load in %0d): acur %0d admit %0b, expected admit %0b", t, w,
+              r.pred.acur, r.admit, exp));
+        if (t == w) begin
+          loaded++;
+          check(r.pred.r == 28'd509300 && r.pred.u == seed[15:0] && r.admit == exp_admit,
+                $sformatf("descriptor in the load cycle: r %0d u %0d admit %0b, expected u %0d admit %0b",
+                          r.pred.r, r.pred.u, r.admit, seed[15:0], exp_admit));
+        end
       end
-      check(from == 67, $sformatf("%0d verdicts of the flow around boundary %0d", from, b));
+      check(from == 67 && loaded == 1, $sformatf(
+            "%0d verdicts of the flow around the load in %0d, %0d in the load cycle", from, w,
+            loaded));
     endtask
 
     virtual task body();
@@ -742,13 +706,8 @@ package brc_afd_lfsr_tests_pkg;
       stim = new(env);
       set_stim(stim);
 
-      wait_t0();
-      read_expect(TB_WIN_ALLOW, 32'(TB_WIN_ALLOW_RESET));
-      write_expect(TB_WIN_ALLOW, 32'hffff_ffff);
-      read_expect(TB_WIN_ALLOW, 32'h3fff);
-      write_expect(TB_WIN_ALLOW, 32'(TB_WIN_ALLOW_RESET));
-
       // LFSR_SEED refuses zero in bits 30 to 0 and reads bit 31 as zero
+      wait_t0();
       write_expect(TB_LFSR_SEED, 32'h8000_0000, 1);
       write_expect(TB_LFSR_SEED, 32'h0000_0000, 1);
       read_expect(TB_LFSR_SEED, 32'h0000_ace1);
@@ -765,8 +724,8 @@ package brc_afd_lfsr_tests_pkg;
       while (env.gen == 0) tick();
       wait_cycles(TB_LATENCY + 2);
 
-      swap_and_check(stim, TB_WIN_ALLOW_RESET, 14'd0);
-      swap_and_check(stim, 14'd0, TB_WIN_ALLOW_RESET);
+      load_and_check(stim, 31'h0001_0000, 0);
+      load_and_check(stim, 31'h7fff_ffff, 1);
     endtask
   endclass
 
@@ -775,7 +734,7 @@ package brc_afd_lfsr_tests_pkg;
     test_lfsr_zero_sample t_zero;
     test_lfsr_drop_pairs  t_pairs;
     test_held_flag_rise   t_held;
-    test_win_allow_commit t_allow;
+    test_lfsr_seed_register t_seed;
     case (name)
       "lfsr_rotation": begin
         t_rotation = new();
@@ -793,9 +752,9 @@ package brc_afd_lfsr_tests_pkg;
         t_held = new();
         return t_held;
       end
-      "win_allow_commit": begin
-        t_allow = new();
-        return t_allow;
+      "lfsr_seed_register": begin
+        t_seed = new();
+        return t_seed;
       end
       default: return null;
     endcase

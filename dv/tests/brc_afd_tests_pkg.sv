@@ -1123,6 +1123,7 @@ package brc_afd_tests_pkg;
           12'h0bc,
           12'h0e0,
           12'h0fc,
+          12'h108,
           12'h10c,
           12'h1fc,
           12'h214,
@@ -1156,7 +1157,6 @@ package brc_afd_tests_pkg;
       for (int c = 0; c < 8; c++) read_expect(TB_AR_STATUS + 12'(4 * c), 32'(TB_ARMAX_RESET));
       read_expect(TB_WIN_CFG, 16);
       read_expect(TB_TUPD_CFG, 1024);
-      read_expect(TB_WIN_ALLOW, 32'(TB_WIN_ALLOW_RESET));
       for (int c = 0; c < 8; c++) begin
         read_expect(cls_reg(c, TB_CLS_QMIN), 32'h4000);
         read_expect(cls_reg(c, TB_CLS_QMAX), 32'h1_0000);
@@ -1203,8 +1203,6 @@ package brc_afd_tests_pkg;
       write_expect(TB_LFSR_SEED, 0, 1);
       write_expect(TB_LFSR_SEED, 32'h8000_0000, 1);
       read_expect(TB_LFSR_SEED, 32'h3333);
-      write_expect(TB_WIN_ALLOW, 32'hffff_ffff, 0);
-      read_expect(TB_WIN_ALLOW, 32'h3fff);
       write_expect(TB_AGE_LIMIT, 1, 1);
       write_expect(TB_AGE_LIMIT, 0, 1);
       if (TB_AGE_MAX < 255) write_expect(TB_AGE_LIMIT, TB_AGE_MAX + 1, 1);
@@ -1232,12 +1230,10 @@ package brc_afd_tests_pkg;
       write_expect(TB_COMMIT, 1, 1);
       write_expect(TB_WIN_CFG, 15, 1);
       write_expect(TB_TUPD_CFG, 100, 1);
-      write_expect(TB_WIN_ALLOW, 100, 1);
       write_expect(cls_reg(3, TB_CLS_QMAX), 100, 1);
       write_expect(prof_reg(9, 1), 100, 1);
       read_expect(TB_STATUS, 2, 2);
       read_expect(TB_WIN_CFG, 14);
-      read_expect(TB_WIN_ALLOW, 32'h3fff);
 
       // static registers stay writable while pending
       write_expect(TB_LFSR_SEED, 32'h0001);

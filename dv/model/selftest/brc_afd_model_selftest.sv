@@ -105,25 +105,34 @@ module brc_afd_model_selftest;
     wr_ok(12'h08c, {29'd0, op});
   endfunction
 
-  function automatic void verdict(bit admit, bit shared, bit [13:0] flow, bit [2:0] cls,
+  // admit of ADMIT_BY_U is worked from the sample u of the verdict, for counts above the allotment
+  localparam int ADMIT_BY_U = -1;
+
+  function automatic void verdict(int admit, bit shared, bit [13:0] flow, bit [2:0] cls,
                                   bit [7:0] gen, bit [27:0] r, bit [27:0] c, bit [27:0] aprev,
-                                  bit [27:0] acur, bit [28:0] ael);
+                                  bit [27:0] acur);
     brc_afd_verdict_t v;
-    bit [28:0] bound;
+    bit exp_admit;
+    bit exp_hold;
+    longint unsigned factor;
     if (m.verdict_q.size() == 0) begin
       check(0, "verdict expected, queue empty");
       return;
     end
     v = m.verdict_q.pop_front();
-    bound = (ael < {1'b0, acur}) ? ael : {1'b0, acur};
-    check(v.admit == admit && v.shared == shared && v.flow == flow && v.cls == cls &&
+    factor = 64'd65536 - 64'(v.u);
+    exp_admit = (admit == ADMIT_BY_U) ?
+        !((64'(aprev) << 16) < 64'(r) * factor || (64'(acur) << 16) < 64'(c) * factor) :
+        admit[0];
+    exp_hold = c > acur;
+    check(v.admit == exp_admit && v.shared == shared && v.flow == flow && v.cls == cls &&
           v.gen == gen && v.r == r && v.c == c && v.aprev == aprev && v.acur == acur &&
-          v.ael == ael && v.over == ({1'b0, c} > bound),
+          v.hold == exp_hold,
           $sformatf({"verdict of cycle %0d: admit %0d shared %0d flow 0x%04h class %0d gen %0d",
-                     " r %0d c %0d aprev %0d acur %0d ael %0d over %0d; expected %0d %0d 0x%04h",
+                     " r %0d c %0d aprev %0d acur %0d hold %0d u %0d; expected %0d %0d 0x%04h",
                      " %0d %0d %0d %0d %0d %0d %0d"}, v.accept_cycle, v.admit, v.shared, v.flow,
-                    v.cls, v.gen, v.r, v.c, v.aprev, v.acur, v.ael, v.over, admit, shared, flow,
-                    cls, gen, r, c, aprev, acur, ael));
+                    v.cls, v.gen, v.r, v.c, v.aprev, v.acur, v.hold, v.u, exp_admit, shared, flow,
+                    cls, gen, r, c, aprev, acur, exp_hold));
   endfunction
 
   function automatic bit [63:0] sig_at(bit [11:0] set, bit [51:0] tag);
@@ -262,76 +271,74 @@ module brc_afd_model_selftest;
   // drop rule
 
   task automatic drop_case(bit [15:0] weight, bit [20:0] floor, bit [23:0] ar, int unsigned kc,
-                           int unsigned kp, bit [7:0] frac, bit [13:0] allow, bit [15:0] u,
-                           bit [27:0] r, bit [27:0] c, bit exp_admit, bit [27:0] exp_aprev,
-                           bit [27:0] exp_acur, bit [28:0] exp_ael, bit exp_over, bit exp_hold,
-                           string what);
+                           int unsigned kp, bit [15:0] u, bit [27:0] r, bit [27:0] c,
+                           bit exp_admit, bit [27:0] exp_aprev, bit [27:0] exp_acur,
+                           bit exp_hold, string what);
     bit admit;
     bit [27:0] aprev;
     bit [27:0] acur;
-    bit [28:0] ael;
-    bit over;
     bit hold;
-    admit = afd_drop_rule(weight, floor, ar, kc, kp, frac, allow, u, r, c, aprev, acur, ael, over,
-                          hold);
-    check(admit == exp_admit && aprev == exp_aprev && acur == exp_acur && ael == exp_ael &&
-          over == exp_over && hold == exp_hold,
-          $sformatf("drop rule %s: admit %0d aprev %0d acur %0d ael %0d over %0d hold %0d", what,
-                    admit, aprev, acur, ael, over, hold));
+    admit = afd_drop_rule(weight, floor, ar, kc, kp, u, r, c, aprev, acur, hold);
+    check(admit == exp_admit && aprev == exp_aprev && acur == exp_acur && hold == exp_hold,
+          $sformatf("drop rule %s: admit %0d aprev %0d acur %0d hold %0d", what, admit, aprev,
+                    acur, hold));
   endtask
 
+  // rows worked from the drop decision of the specification outside the model; weight 1.0 at
+  // the reset AR gives (256 * 8533333) >> 11 = 1066666 per 2^14 cycles
   task automatic test_drop_rule();
-    // weight 1.0 at the reset AR over the whole window: (256 * 8533333) >> 11 = 1066666, << 2,
-    // and Ael adds the ALLOW of 3000, below Acur / 8
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 255, 3000, 0, A_DEFAULT, A_DEFAULT, 1, A_DEFAULT,
-              A_DEFAULT, 4269664, 0, 0, "at Acur and Aprev, u 0");
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 255, 3000, 0, 0, A_DEFAULT + 28'd1, 0, A_DEFAULT,
-              A_DEFAULT, 4269664, 1, 1, "one byte over Acur, u 0");
-    drop_case(16'h100, 0, AR_RESET, 2, 2, 255, 3000, 1, 0, A_DEFAULT + 28'd1, 1, A_DEFAULT,
-              A_DEFAULT, 4269664, 1, 1, "one byte over Acur, u 1");
-    // half window at kc 0: (8533333 * 128) >> 8 = 4266666, >> 3 = 533333, + 3000
-    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 0, 2133332, 1000, 1, 1066666, 1066666,
-              536333, 0, 0, "R at twice Aprev within Ael, u 0");
-    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 0, 2133333, 1000, 0, 1066666, 1066666,
-              536333, 0, 0, "R above twice Aprev within Ael, u 0");
-    // R = 1.5 Aprev drops for u < 21845.3 once C passes Ael
-    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 21845, 1599999, 536334, 0, 1066666, 1066666,
-              536333, 1, 1, "over Ael, R 1.5 Aprev, u 21845");
-    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 21846, 1599999, 536334, 1, 1066666, 1066666,
-              536333, 1, 1, "over Ael, R 1.5 Aprev, u 21846");
-    drop_case(16'h100, 0, AR_RESET, 0, 0, 127, 3000, 0, 1599999, 536333, 1, 1066666, 1066666,
-              536333, 0, 0, "at Ael, R 1.5 Aprev, u 0");
-    // Ael past Acur at the end of the window: over compares with Acur
-    drop_case(16'h100, 0, AR_RESET, 0, 0, 255, 3000, 0, 0, 1066666, 1, 1066666, 1066666, 1069666,
-              0, 0, "Ael above Acur, C at Acur");
-    // floor of 1000 against (256 * 8) >> 11 = 1: the allowance is capped at 1000 >> 3 = 125, and
-    // the elapsed floor of the first 1/256 is 1000 >> 8 = 3
-    drop_case(16'h100, 1000, 8, 0, 0, 0, 3000, 0, 0, 129, 1, 1000, 1000, 128, 1, 1,
-              "allowance capped at Acur / 8, one byte over");
-    drop_case(16'h100, 1000, 8, 0, 0, 0, 3000, 0, 0, 128, 1, 1000, 1000, 128, 0, 0,
-              "allowance capped at Acur / 8, at Ael");
-    // elapsed floor (1000 * 64) >> 8 = 250
-    drop_case(16'h100, 1000, 8, 0, 0, 63, 0, 0, 1500, 251, 0, 1000, 1000, 250, 1, 1,
-              "elapsed floor over, R 1.5 Aprev, u 0");
-    drop_case(16'h100, 1000, 8, 0, 0, 63, 0, 21846, 1500, 251, 1, 1000, 1000, 250, 1, 1,
-              "elapsed floor over, R 1.5 Aprev, u 21846");
-    // a zero weight is over without a hold bit
-    drop_case(16'h0, 1000, AR_RESET, 0, 0, 0, 3000, 0, 0, 200, 1, 1000, 1000, 128, 1, 0,
-              "zero weight over");
-    // kp and kc scale separately: 1066666 << 0 and << 6
-    drop_case(16'h100, 0, AR_RESET, 6, 0, 255, 0, 1, 1066667, 68266624, 1, 1066666, 68266624,
-              68266624, 0, 0, "R one byte over at kp 0, not over, u 1");
-    drop_case(16'h100, 0, AR_RESET, 6, 0, 255, 0, 1, 0, 68266625, 1, 1066666, 68266624,
-              68266624, 1, 1, "C one byte over at kc 6, u 1");
-    // saturated allotment plus the largest allowance needs the 29th bit
-    drop_case(16'hffff, 0, 24'hff_ffff, 6, 6, 255, 14'h3fff, 0, 28'hfff_ffff, 28'hfff_ffff, 1,
-              28'hfff_ffff, 28'hfff_ffff, 29'd268451838, 0, 0, "saturated allotment");
-    // zero allotment drops any byte for every u
-    drop_case(16'h0, 0, AR_RESET, 0, 0, 10, 3000, 16'hffff, 0, 1, 0, 0, 0, 0, 1, 0,
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 0, A_DEFAULT, A_DEFAULT, 1, A_DEFAULT, A_DEFAULT, 0,
+              "at Acur and Aprev, u 0");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 0, 0, A_DEFAULT + 28'd1, 0, A_DEFAULT, A_DEFAULT, 1,
+              "one byte over Acur, u 0");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 1, 0, A_DEFAULT + 28'd1, 1, A_DEFAULT, A_DEFAULT, 1,
+              "one byte over Acur, u 1");
+    drop_case(16'h100, 0, AR_RESET, 2, 2, 16'hffff, 0, A_DEFAULT, 1, A_DEFAULT, A_DEFAULT, 0,
+              "at Acur, u 65535");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 0, 1066666, 1000, 1, 1066666, 1066666, 0,
+              "R at Aprev, u 0");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 0, 1066667, 1000, 0, 1066666, 1066666, 0,
+              "R one byte over Aprev, u 0");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 1, 1066667, 1000, 1, 1066666, 1066666, 0,
+              "R one byte over Aprev, u 1");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 21845, 1599999, 1000, 0, 1066666, 1066666, 0,
+              "R 1.5 Aprev, u 21845");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 21846, 1599999, 1000, 1, 1066666, 1066666, 0,
+              "R 1.5 Aprev, u 21846");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 32767, 2133332, 1000, 0, 1066666, 1066666, 0,
+              "R twice Aprev, u 32767");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 32768, 2133332, 1000, 1, 1066666, 1066666, 0,
+              "R twice Aprev, u 32768");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 21845, 0, 1599999, 0, 1066666, 1066666, 1,
+              "C 1.5 Acur, u 21845");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 21846, 0, 1599999, 1, 1066666, 1066666, 1,
+              "C 1.5 Acur, u 21846");
+    drop_case(16'h100, 0, AR_RESET, 0, 0, 21846, 1066666, 1066667, 1, 1066666, 1066666, 1,
+              "C one byte over, u 21846");
+    drop_case(16'h100, 1000, 8, 0, 0, 0, 0, 1000, 1, 1000, 1000, 0,
+              "floor, C at Acur");
+    drop_case(16'h100, 1000, 8, 0, 0, 0, 0, 1001, 0, 1000, 1000, 1,
+              "floor, C one byte over");
+    drop_case(16'h100, 1000, 8, 0, 0, 21846, 1500, 1000, 1, 1000, 1000, 0,
+              "floor, R 1.5 Aprev, u 21846");
+    drop_case(16'h0, 1000, AR_RESET, 0, 0, 0, 0, 1001, 0, 1000, 1000, 0,
+              "zero weight over the floor");
+    drop_case(16'h0, 1000, AR_RESET, 0, 0, 16'hffff, 0, 1001, 1, 1000, 1000, 0,
+              "zero weight over the floor, u 65535");
+    drop_case(16'h100, 0, AR_RESET, 6, 0, 1, 1066667, 68266624, 1, 1066666, 68266624, 0,
+              "R one byte over at kp 0, u 1");
+    drop_case(16'h100, 0, AR_RESET, 6, 0, 1, 0, 68266625, 1, 1066666, 68266624, 1,
+              "C one byte over at kc 6, u 1");
+    drop_case(16'hffff, 0, 24'hff_ffff, 6, 6, 0, 28'hfff_ffff, 28'hfff_ffff, 1, 28'hfff_ffff, 28'hfff_ffff, 0,
+              "saturated allotment");
+    drop_case(16'h100, 0, AR_RESET, 6, 6, 0, 28'hfff_ffff, 28'hfff_ffff, 0, 68266624, 68266624, 1,
+              "largest counts at a 28-bit allotment");
+    drop_case(16'h0, 0, AR_RESET, 0, 0, 16'hffff, 0, 1, 0, 0, 0, 0,
               "zero allotment");
-    // half weight: (128 * 8533333) >> 11 = 533333
-    drop_case(16'h080, 0, AR_RESET, 1, 1, 255, 0, 1, 1066666, 1066666, 1, 1066666, 1066666,
-              1066666, 0, 0, "half weight at kc 1");
+    drop_case(16'h80, 0, AR_RESET, 1, 1, 1, 1066666, 1066666, 1, 1066666, 1066666, 0,
+              "half weight at kc 1");
+    drop_case(16'h1, 0, AR_RESET, 0, 0, 0, 0, 4167, 0, 4166, 4166, 1,
+              "weight 1/256 one byte over");
   endtask
 
   // end to end
@@ -378,8 +385,7 @@ module brc_afd_model_selftest;
     rd(12'h090, 32'h6);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
 
-    // insertion, hits and fallback in set 0x123; the elapsed allotment of weight 1 at the reset AR
-    // and T_w = 2^16 is ((8533333 * (f + 1)) >> 8) * 256 >> 11 << 2, plus the reset ALLOW of 3000
+    // insertion, hits and fallback in set 0x123
     go(4120);
     desc(s[0], 1, 100);
     desc(s[0], 1, 50);
@@ -391,15 +397,15 @@ module brc_afd_model_selftest;
     desc(s[4], 1, 3);
     desc(s[0], 1, 1);
     check(m.verdict_q[0].accept_cycle == 4120, "acceptance cycle counted from T0");
-    verdict(1, 0, 14'h0123, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 0, 14'h0123, 1, 0, 0, 150, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 0, 14'h1123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 0, 14'h2123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 0, 14'h3123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 1, 14'd1, 1, 0, 0, 7, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 1, 14'd2, 2, 0, 0, 9, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 1, 14'd1, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT, 286332);
-    verdict(1, 0, 14'h0123, 1, 0, 0, 151, A_DEFAULT, A_DEFAULT, 286332);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 150, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h2123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h3123, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd1, 1, 0, 0, 7, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd2, 2, 0, 0, 9, A_DEFAULT, A_DEFAULT);
+    verdict(1, 1, 14'd1, 1, 0, 0, 10, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 151, A_DEFAULT, A_DEFAULT);
 
     // install with pin into the full set evicts way 0; a descriptor in w delays the start
     command(5000, s[4], 32'h151, 3'd1);
@@ -412,12 +418,12 @@ module brc_afd_model_selftest;
     rd(12'h09c, 32'h0000_051b);
     rd(12'h0a0, 32'h0);
     rd(12'h0a4, 32'h0);
-    verdict(1, 0, 14'h1123, 1, 0, 0, 11, A_DEFAULT, A_DEFAULT, 336332);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 11, A_DEFAULT, A_DEFAULT);
     go(5030);
     desc(s[0], 1, 2);
     desc(s[4], 1, 20);
-    verdict(1, 1, 14'd1, 1, 0, 0, 12, A_DEFAULT, A_DEFAULT, 336332);
-    verdict(1, 0, 14'h0123, 1, 0, 0, 20, A_DEFAULT, A_DEFAULT, 336332);
+    verdict(1, 1, 14'd1, 1, 0, 0, 12, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0123, 1, 0, 0, 20, A_DEFAULT, A_DEFAULT);
 
     // delete reports the raw entry, and the freed way takes the next new flow
     command(5040, s[1], 32'h1, 3'd4);
@@ -427,7 +433,7 @@ module brc_afd_model_selftest;
     rd(12'h0a0, 32'd11);
     go(5070);
     desc(s[5], 1, 4);
-    verdict(1, 0, 14'h1123, 1, 0, 0, 4, A_DEFAULT, A_DEFAULT, 336332);
+    verdict(1, 0, 14'h1123, 1, 0, 0, 4, A_DEFAULT, A_DEFAULT);
 
     // read by index, then unpin
     command(5080, 64'h0, 32'h0123_0000, 3'd6);
@@ -453,7 +459,7 @@ module brc_afd_model_selftest;
     rd(12'h090, 32'h0000_0006);
     go(5252);
     desc(s[6], 1, 5);
-    verdict(1, 1, 14'd1, 1, 0, 0, 17, A_DEFAULT, A_DEFAULT, 352996);
+    verdict(1, 1, 14'd1, 1, 0, 0, 17, A_DEFAULT, A_DEFAULT);
 
     // configuration for the commit
     go(10000);
@@ -462,10 +468,8 @@ module brc_afd_model_selftest;
     wr_ok(12'h210, 32'h041);
     wr_ok(12'h20c, 32'hff_ffff);
     wr_ok(12'h24c, 1000);
-    wr_ok(12'h108, 100);
     rd(12'h100, 14);
     rd(12'h210, 32'h041);
-    rd(12'h108, 100);
     go(60000);
     wr_ok(12'h008, 1);
     go(60003);
@@ -474,7 +478,6 @@ module brc_afd_model_selftest;
     wr_err(12'h200, 32'h4000);
     wr_err(12'h008, 1);
     wr_err(12'h300, 32'h100);
-    wr_err(12'h108, 5);
 
     // commit at the first boundary, 65535, which is also an update cycle; class 0 steps in
     // 65536 with the new increase shift, 8533333 + (8533333 >> 1), because its first descriptors
@@ -488,14 +491,13 @@ module brc_afd_model_selftest;
     tick(.acc(1), .sig(sig_a), .cls(0), .len(1000), .eval(1), .addr(12'h0c0));
     check(last_rdata == {8'd0, AR_RESET}, "AR of class 0 in the first cycle of the new bank");
     rd(12'h0c0, 12799999);
-    verdict(1, 0, 14'h0200, 0, 0, 0, 1000, A_DEFAULT, A_DEFAULT, 4269664);
-    verdict(1, 0, 14'h0200, 0, 0, 0, 2000, A_DEFAULT, A_DEFAULT, 4269664);
-    verdict(1, 0, 14'h0200, 0, 1, 2000, 1000, 4266664, 1066666, 4266);
+    verdict(1, 0, 14'h0200, 0, 0, 0, 1000, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0200, 0, 0, 0, 2000, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0200, 0, 1, 2000, 1000, 4266664, 1066666);
     rd(12'h004, 32'h0001_0102);
     rd(12'h0c8, 1000);
     rd(12'h0cc, {8'd0, AR_RESET});
     rd(12'h100, 16);
-    rd(12'h108, 3000);
     go(b + 10);
     rd(12'h004, 32'h0001_0102);
     go(b + 13);
@@ -508,7 +510,6 @@ module brc_afd_model_selftest;
     rd(12'h0c0, 12799999);
     rd(12'h0c0, 12000000);
     rd(12'h100, 14);
-    rd(12'h108, 100);
     go(b + 33);
     rd(12'h0c0, 12000000);
     rd(12'h0c0, 11250000);
@@ -545,9 +546,8 @@ module brc_afd_model_selftest;
     rd(12'h010, 32'h7fff_ffff);
     wr_ok(12'h010, 32'h0001_0000);
     rd(12'h010, 32'h0001_0000);
-    wr_ok(12'h108, 32'hffff_ffff);
-    rd(12'h108, 32'h3fff);
-    wr_ok(12'h108, 100);
+    rd_err(12'h108);
+    wr_err(12'h108, 32'hffff_ffff);
     wr_err(12'h014, 1);
     wr_err(12'h014, 32'h100);
     wr_err(12'h018, 3);
@@ -577,8 +577,7 @@ module brc_afd_model_selftest;
     wr_ok(12'h008, 0);
     rd(12'h004, 32'h0001_0100);
 
-    // the decayed share of class 0 and seeded samples: Acur = (256 * 64) >> 11 = 8, and the
-    // ALLOW of 100 is capped at 8 >> 3 = 1
+    // the decayed share of class 0 and seeded samples: Acur = (256 * 64) >> 11 = 8
     go(81919);
     rd(12'h004, 32'h0001_0100);
     rd(12'h004, 32'h0002_0100);
@@ -589,15 +588,15 @@ module brc_afd_model_selftest;
     check(m.lfsr_state() == 1, "seed loaded in the completion cycle");
     desc(sig_b, 0, 100);
     desc(sig_b, 0, 100);
-    verdict(0, 0, 14'h0300, 0, 1, 0, 100, 8, 8, 1);
-    verdict(0, 0, 14'h0300, 0, 1, 0, 200, 8, 8, 1);
+    verdict(0, 0, 14'h0300, 0, 1, 0, 100, 8, 8);
+    verdict(0, 0, 14'h0300, 0, 1, 0, 200, 8, 8);
     go(82010);
     tick(.acc(1), .sig(sig_d), .cls(4), .len(100), .eval(1), .write(1), .addr(12'h010),
          .wdata(32'hffff));
     check(m.lfsr_state() == 31'h0000_ffff, "seed replaces the advance of the write cycle");
     desc(sig_b, 0, 100);
-    verdict(1, 0, 14'h0500, 4, 1, 0, 100, 1066666, 1066666, 8433);
-    verdict(1, 0, 14'h0300, 0, 1, 0, 300, 8, 8, 1);
+    verdict(1, 0, 14'h0500, 4, 1, 0, 100, 1066666, 1066666);
+    verdict(1, 0, 14'h0300, 0, 1, 0, 300, 8, 8);
     go(82030);
     wr_ok(12'h040, 0);
     go(82033);
@@ -625,7 +624,7 @@ module brc_afd_model_selftest;
     rd(12'h044, 21);
     rd(12'h04c, 210);
     for (int i = 0; i < 21; i++)
-      verdict(1, 0, 14'h0400, 3, 1, 0, 28'(10 * (i + 1)), 1066666, 1066666, 529266);
+      verdict(1, 0, 14'h0400, 3, 1, 0, 28'(10 * (i + 1)), 1066666, 1066666);
 
     // flush of class 5
     go(100000);
@@ -639,13 +638,13 @@ module brc_afd_model_selftest;
     for (int k = 0; k < 4; k++) desc(flush_sig[k], 5, 10);
     desc(flush_sig[4], 5, 7);
     for (int k = 0; k < 4; k++) verdict(1, 0, 14'(k * 4096 + 12'h456), 5, 1, 0, 10, 1066666,
-                                        1066666, 112599);
-    verdict(1, 1, 14'd5, 5, 1, 0, 5, 1066666, 1066666, 112599);
-    verdict(1, 0, 14'h0456, 5, 1, 0, 20, 1066666, 1066666, 112599);
-    verdict(1, 0, 14'h0456, 5, 1, 0, 30, 1066666, 1066666, 112599);
+                                        1066666);
+    verdict(1, 1, 14'd5, 5, 1, 0, 5, 1066666, 1066666);
+    verdict(1, 0, 14'h0456, 5, 1, 0, 20, 1066666, 1066666);
+    verdict(1, 0, 14'h0456, 5, 1, 0, 30, 1066666, 1066666);
     for (int k = 0; k < 4; k++) verdict(1, 0, 14'(k * 4096 + 12'h456), 5, 1, 0, 10, 1066666,
-                                        1066666, 112599);
-    verdict(1, 1, 14'd5, 5, 1, 0, 7, 1066666, 1066666, 112599);
+                                        1066666);
+    verdict(1, 1, 14'd5, 5, 1, 0, 7, 1066666, 1066666);
     // the sweep takes every idle slot from 100019 on, so its last visit is in 104114
     go(100030);
     wr_err(12'h00c, 2);
@@ -662,7 +661,7 @@ module brc_afd_model_selftest;
     go(e);
     wr_ok(12'h020, 32'h1234_5678);
     desc(sig_a, 0, 1);
-    verdict(1, 0, 14'h0200, 0, 1, 0, 1, 8, 8, 6);
+    verdict(1, 0, 14'h0200, 0, 1, 0, 1, 8, 8);
     check(m.desc_blocked_next(), "desc_ready low from w + 1");
     go(e + 3);
     rd_masked(12'h004, 32'h000b_0101, 32'hffff_ffff);
@@ -677,7 +676,7 @@ module brc_afd_model_selftest;
     go(e + 4140);
     desc(sig_a, 0, 5);
     afd_hash(sig_a, 64'h7f4a_7c15_1234_5678, set, tag);
-    verdict(1, 0, {2'b00, set}, 0, 1, 0, 5, 8, 8, 8);
+    verdict(1, 0, {2'b00, set}, 0, 1, 0, 5, 8, 8);
     begin
       bit live;
       bit pinned;
@@ -707,7 +706,7 @@ module brc_afd_model_selftest;
     m.reset();
     check(m.verdict_q.size() == 0 && m.cycle() == 0, "reset discards verdicts, T0 is cycle 0");
     rd(12'h010, 32'hace1);
-    rd(12'h108, 3000);
+    rd_err(12'h108);
     rd(12'h004, 32'h1);
     rd(12'h0c0, {8'd0, AR_RESET});
     rd(12'h014, 16);
@@ -788,11 +787,11 @@ module brc_afd_model_selftest;
     rd(12'h090, 32'h5);
     rd(12'h090, 32'h0777_000a);
     rd(12'h0a0, 4);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 10, A_DEFAULT, A_DEFAULT, 1252996);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 10, A_DEFAULT, A_DEFAULT);
     for (int i = 0; i < 32; i++)
-      verdict(1, 0, 14'h0777, 6, 1, 0, 28'(11 + i), A_DEFAULT, A_DEFAULT, 1269664);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 2, A_DEFAULT, A_DEFAULT, 1269664);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 4, A_DEFAULT, A_DEFAULT, 1269664);
+      verdict(1, 0, 14'h0777, 6, 1, 0, 28'(11 + i), A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 2, A_DEFAULT, A_DEFAULT);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 4, A_DEFAULT, A_DEFAULT);
 
     // pin, then a second flush, with the pinned entry read before and after the sweep passes
     // its set (visit 1,911); the sweep gives way to the commands in 160110 and 162010 and to the
@@ -807,7 +806,7 @@ module brc_afd_model_selftest;
     rd(12'h09c, 32'h0002_006b);
     go(160200);
     desc(x, 6, 5);
-    verdict(1, 0, 14'h0777, 6, 1, 0, 9, A_DEFAULT, A_DEFAULT, 1902996);
+    verdict(1, 0, 14'h0777, 6, 1, 0, 9, A_DEFAULT, A_DEFAULT);
     command(162000, 64'h0, 32'h0777_0000, 3'd6);
     go(162019);
     rd(12'h09c, 32'h0002_006f);
@@ -830,7 +829,7 @@ module brc_afd_model_selftest;
     rd(12'h0a4, 9);
     go(200100);
     desc(x, 6, 3);
-    verdict(1, 0, 14'h0777, 6, 2, 9, 3, A_DEFAULT, A_DEFAULT, 236332);
+    verdict(1, 0, 14'h0777, 6, 2, 9, 3, A_DEFAULT, A_DEFAULT);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
@@ -1035,6 +1034,11 @@ module brc_afd_model_selftest;
       wr_ok(12'h210 + 12'(32 * c), 32'h021);
       wr_ok(12'h20c + 12'(32 * c), 32'hff_ffff);
     end
+
+    // new flows of classes 1 and 7 take profile 1, of weight 1/256, from B1
+    wr_ok(12'h230, 32'h0001_0021);
+    wr_ok(12'h2f0, 32'h0001_0021);
+    wr_ok(12'h308, 1);
     wr_ok(12'h008, 1);
 
     // one flow of each odd class at 16,383 bytes every fourth cycle is above its allotment from
@@ -1071,10 +1075,10 @@ module brc_afd_model_selftest;
     ar_is(1, ar_b1);
     ar_is(2, AR_RESET);
 
-    // y is above its allotment of the first 1/256: (12799999 >> 8) * 256 >> 11 = 6249, + 3000
+    // y is above its allotment of 12799999 >> 11 = 6249
     go(65550);
     desc(y, 1, 10000);
-    verdict(1, 0, 14'h00ab, 1, 1, 0, 10000, 6399996, 1599999, 9249);
+    verdict(ADMIT_BY_U, 0, 14'h00ab, 1, 1, 0, 10000, 24996, 6249);
 
     go(66000);
     wr_ok(12'h104, 8);
@@ -1094,7 +1098,7 @@ module brc_afd_model_selftest;
     // of class 2 keeps way 0 of the set
     go(81000);
     desc(light, 4, 100);
-    verdict(1, 0, 14'h10ac, 4, 1, 0, 100, 6399996, 1599999, 1515499);
+    verdict(1, 0, 14'h10ac, 4, 1, 0, 100, 6399996, 1599999);
 
     // class 4 is above QMAX only in 81915, which its visit in 81916 samples
     go(81915);
@@ -1114,8 +1118,8 @@ module brc_afd_model_selftest;
     qdepth[7*24+:24] = 24'h0;
     tick(.acc(1), .sig(x), .cls(7), .len(100), .eval(1), .addr(12'h0dc));
     check(last_rdata == 9700000, "class 7 stepped with B1 and clamped to the ARMIN of B2");
-    verdict(1, 0, 14'h00aa, 7, 1, 0, 100, 6399996, 1599999, 1602999);
-    verdict(1, 0, 14'h00aa, 7, 2, 100, 100, 1212500, 1212500, 7736);
+    verdict(1, 0, 14'h00aa, 7, 1, 0, 100, 24996, 6249);
+    verdict(1, 0, 14'h00aa, 7, 2, 100, 100, 4736, 4736);
 
     // class 1 rises with B2 because of y, class 4 falls with B2 and does not rise again, and
     // x keeps class 7 held for its steps in 81935, 81943 and 81951
@@ -1146,20 +1150,19 @@ module brc_afd_model_selftest;
     go(81952);
     ar_is(7, 24'hff_ffff);
     ar_is(4, 11200000);
-    verdict(1, 0, 14'h00aa, 7, 2, 100, 8100, 1212500, 1212500, 7736);
-    verdict(1, 0, 14'h00aa, 7, 2, 100, 16100, 1212500, 1212500, 7736);
-    verdict(1, 0, 14'h00aa, 7, 2, 100, 24100, 1515625, 1515625, 8920);
+    verdict(ADMIT_BY_U, 0, 14'h00aa, 7, 2, 100, 8100, 4736, 4736);
+    verdict(ADMIT_BY_U, 0, 14'h00aa, 7, 2, 100, 16100, 4736, 4736);
+    verdict(ADMIT_BY_U, 0, 14'h00aa, 7, 2, 100, 24100, 5920, 5920);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
   // held and seen flags at TUPD_CFG = 8 from the commit in 65535, below QMIN: class 2 steps in
   // 65538 + 8n with increase shift 4, and new flows of class 2 take profile 2 of weight 1/256,
-  // so that Acur = AR >> 11; WIN_ALLOW is 0
+  // so that Acur = AR >> 11
   task automatic test_held();
     bit [63:0] none;
     bit [63:0] over;
     bit [63:0] idle;
-    brc_afd_verdict_t v;
 
     m = new(12);
     qdepth = 0;
@@ -1175,25 +1178,24 @@ module brc_afd_model_selftest;
     wr_ok(12'h24c, 32'hff_ffff);
     wr_ok(12'h26c, 32'hff_ffff);
     wr_ok(12'h310, 1);
-    wr_ok(12'h108, 0);
     wr_ok(12'h008, 1);
 
     // a flow of class 2 in the first window keeps its seen flag up through the second
     go(60000);
     desc(none, 2, 0);
-    verdict(1, 0, 14'h00c1, 2, 0, 0, 0, A_DEFAULT, A_DEFAULT, 3919664);
+    verdict(1, 0, 14'h00c1, 2, 0, 0, 0, A_DEFAULT, A_DEFAULT);
 
     // class 3 rises in 65539, 65547 and 65555 until its first descriptor counts in 65557
     go(65539);
     ar_is(2, AR_RESET);
     ar_is(3, 9066666, 1, none, 2, 0);
     tick();
-    desc(over, 2, 100);
+    desc(over, 2, 5000);
     go(65545);
     desc(idle, 3, 100);
-    verdict(1, 0, 14'h00c1, 2, 1, 0, 0, A_DEFAULT, 1066666, 4166);
-    verdict(1, 0, 14'h00c2, 2, 1, 0, 100, 16664, 4166, 16);
-    verdict(1, 0, 14'h00c3, 3, 1, 0, 100, 4533332, 1133333, 4427);
+    verdict(1, 0, 14'h00c1, 2, 1, 0, 0, A_DEFAULT, 1066666);
+    verdict(ADMIT_BY_U, 0, 14'h00c2, 2, 1, 0, 5000, 16664, 4166);
+    verdict(1, 0, 14'h00c3, 3, 1, 0, 100, 4533332, 1133333);
 
     // over, accepted in 65542, sets the flag at the end of 65554, a step cycle, so the flag
     // stays for the step in 65562
@@ -1215,7 +1217,7 @@ module brc_afd_model_selftest;
     // accepted in 65589, set at the end of 65601, seen by the step in 65602
     go(65589);
     desc(over, 2, 100);
-    verdict(1, 0, 14'h00c2, 2, 1, 0, 200, 17708, 4427, 17);
+    verdict(ADMIT_BY_U, 0, 14'h00c2, 2, 1, 0, 5100, 17708, 4427);
     go(65600);
     ar_is(2, 9066666);
     check(!m.held_flag(2), "flag set at the end of t+11");
@@ -1227,13 +1229,13 @@ module brc_afd_model_selftest;
     ar_is(2, 9633332);
 
     // a flag set before a commit is kept through it and used with the new increase shift 2;
-    // at the end of the window over passes Acur = 9633332 >> 11 = 4703
+    // over stays above Acur = 9633332 >> 11 = 4703
     go(65700);
     wr_ok(12'h250, 32'h0002_0642);
     wr_ok(12'h008, 1);
     go(81905);
     desc(over, 2, 5000);
-    verdict(1, 0, 14'h00c2, 2, 1, 0, 5200, 18812, 4703, 4703);
+    verdict(ADMIT_BY_U, 0, 14'h00c2, 2, 1, 0, 10100, 18812, 4703);
     go(81915);
     ar_is(2, 9633332);
     go(81918);
@@ -1254,10 +1256,9 @@ module brc_afd_model_selftest;
     ar_is(3, 10235415);
     ar_is(3, 10875128);
 
-    // reset clears every flag
-    desc(over, 2, 100);
-    v = m.verdict_q.pop_front();
-    check(v.hold, "over not held in the fourth window");
+    // class 2 rose to 12041665 + (12041665 >> 2) in 98306, so Acur = 15052081 >> 11 = 7349
+    desc(over, 2, 8000);
+    verdict(ADMIT_BY_U, 0, 14'h00c2, 2, 2, 0, 8000, 7349, 7349);
     go(98321);
     check(!m.held_flag(2), "flag of the descriptor in 98309 set early");
     tick();
@@ -1275,6 +1276,8 @@ module brc_afd_model_selftest;
     check(m.seen_flag(5), "seen flag set after the boundary cycle");
     go(131072);
     check(!m.seen_flag(4) && m.seen_flag(5), "seen flags one window later");
+
+    // reset clears every flag
     m.reset();
     m.reset();
     for (int c = 0; c < 8; c++)
@@ -1307,18 +1310,18 @@ module brc_afd_model_selftest;
     // class 5, all in epoch 0 except F
     go(5000);
     desc(flow_u, 1, 100);
-    verdict(1, 0, 14'h0010, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT, 336332);
+    verdict(1, 0, 14'h0010, 1, 0, 0, 100, A_DEFAULT, A_DEFAULT);
     command(5100, flow_p, 32'h132, 3'd1);
     command(5200, flow_q, 32'h105, 3'd1);
     go(6000);
     desc(flow_p, 2, 200);
-    verdict(1, 0, 14'h0020, 2, 0, 0, 200, A_DEFAULT, A_DEFAULT, 402996);
+    verdict(1, 0, 14'h0020, 2, 0, 0, 200, A_DEFAULT, A_DEFAULT);
     go(70000);
     desc(flow_p, 2, 300);
-    verdict(1, 0, 14'h0020, 2, 1, 200, 300, 4266664, 1066666, 294666);
+    verdict(1, 0, 14'h0020, 2, 1, 200, 300, 4266664, 1066666);
     go(70010);
     desc(flow_f, 5, 50);
-    verdict(1, 0, 14'h1030, 5, 1, 0, 50, 4266664, 1066666, 294666);
+    verdict(1, 0, 14'h1030, 5, 1, 0, 50, 4266664, 1066666);
 
     // flush of class 5: marker in 80001, visit of set 0 in 80002, the read in 80003, and the
     // visit of set 0x030 in 80051; F is flushed but still valid when read, and invalid after
@@ -1390,16 +1393,16 @@ module brc_afd_model_selftest;
     go(70000);
     desc(extra, 3, 10);
     desc(pinned[0], 3, 7);
-    verdict(1, 1, 14'd3, 3, 1, 0, 10, 4266664, 1066666, 294666);
-    verdict(1, 0, 14'h00bb, 3, 1, 0, 7, 4266664, 1066666, 294666);
+    verdict(1, 1, 14'd3, 3, 1, 0, 10, 4266664, 1066666);
+    verdict(1, 0, 14'h00bb, 3, 1, 0, 7, 4266664, 1066666);
 
     // epoch 65 starts in 1,114,112
     go(1114200);
     rd(12'h004, 32'h0001_0100);
     desc(extra, 3, 20);
     desc(pinned[0], 3, 5);
-    verdict(1, 1, 14'd3, 3, 1, 0, 20, 1066666, 1066666, 11333);
-    verdict(1, 0, 14'h00bb, 3, 1, 0, 5, 1066666, 1066666, 11333);
+    verdict(1, 1, 14'd3, 3, 1, 0, 20, 1066666, 1066666);
+    verdict(1, 0, 14'h00bb, 3, 1, 0, 5, 1066666, 1066666);
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
 
