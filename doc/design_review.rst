@@ -236,7 +236,7 @@ LFSR was found to have small factors. The plan was changed to a prime-period
 LFSR and to a drop rule and fair-share controller made for responsive
 sources. The first case below was found by working the specification's LFSR
 step, and one reviewer who had no part in the change read it with the
-requirements. Each case was taken into the plan. Three further reviewers, each
+requirements. Each case was taken into the plan. Four further reviewers, each
 new to the change and given only the requirements and the changed
 specification, read the drop rule and the fair-share rise in turn, and the
 rule was revised after each reading. Their cases are the last rows.
@@ -284,10 +284,13 @@ rule was revised after each reading. Their cases are the last rows.
        is about equal in bytes for every flow and w_i times smaller against
        the allotment of flow i. A class-wide AR cannot correct it.
      - high
-     - The previous-window test drop_r applies only while the flow's count
-       in the current window is above the allotment of the elapsed part of
-       the window, or while R is above twice its allotment, so a source that
-       has cut its rate is not dropped again for the rest of the window.
+     - A first revision applied drop_r only while the current count was
+       above the allotment of the elapsed part of the window. It was
+       reviewed and measured, and it let the AIMD sources of
+       ``exp_weighted_aimd`` run above their allotments (21.2% on seed 1),
+       so it was removed. The lag itself is not fixed, and the weighted
+       target with halving sources is listed as missed. The held flags
+       remove the climb of AR that the lag set off.
      - ``exp_weighted_halving``, ``exp_weighted_paper``,
        ``exp_weighted_halving_commit``, per-window traces in the
        verification plan
@@ -295,9 +298,8 @@ rule was revised after each reading. Their cases are the last rows.
        source has halved, so the class counts as held and AR rises by the
        worst overshoot in every sawtooth.
      - medium
-     - The held flag of a class is set only by descriptors whose count in
-       the current window is above the elapsed allotment. Its timing against
-       a t_update of 8 cycles is specified.
+     - The hold bit of a descriptor is C > Acur, from the current window
+       alone. Its timing against a t_update of 8 cycles is specified.
      - ``held_flag_rise``
    * - Packet size, t_update, shifts, averaging, seeds and span of the
        weighted experiments were free, and a run that fails at 1,500 bytes
@@ -307,24 +309,16 @@ rule was revised after each reading. Their cases are the last rows.
        run of each weighted experiment before its first run.
      - the settings table of the verification plan, committed before the
        first runs
-   * - A test of the current count against the elapsed allotment drops a
-       flow that sends its packets in a burst at the start of each window
-       while its rate is a tenth of its allotment, and with ``WIN_ALLOW`` of
-       zero even a smooth flow at its allotment loses its first packet with
-       probability 0.31.
+   * - In the first revision, a test of the current count against the
+       elapsed allotment dropped a flow that sends its packets in a burst at
+       the start of each window at a tenth of its allotment, and an
+       allowance added to every allotment let thousands of small flows, or
+       a flow at 16 times its share, through undropped.
      - high
-     - drop_c stays the test against the whole window's allotment. The
-       elapsed allotment only gates drop_r.
+     - The elapsed allotment and its allowance were removed with the gate.
+       drop_c is the test against the whole window's allotment.
      - drop-rule cases of the model self-test, ``rand_mix``,
-       ``exp_sixteen``
-   * - A fixed allowance of ``WIN_ALLOW`` bytes added to every allotment
-       lets 2,000 small flows each send 3,000 bytes per window undropped,
-       1.4 times the line rate, and lets a flow at 16 times its share
-       through while the gate is shut.
-     - high
-     - The allowance is at most an eighth of the allotment, and drop_r stays
-       on whenever R is above twice the allotment.
-     - drop-rule cases of the model self-test, ``exp_unresponsive``
+       ``exp_sixteen``, ``exp_unresponsive``
    * - A class driven to ``ARMIN`` and then left idle never sets its held
        flag, so AR stays at ``ARMIN`` and the first flow to return is held
        far below the link rate for many windows.
@@ -333,18 +327,27 @@ rule was revised after each reading. Their cases are the last rows.
        for a whole window.
      - ``held_flag_rise`` (class 5), ``ar_recover``
    * - A seen flag cleared at every step reads as idle whenever a slow class
-       sends fewer descriptors than there are update cycles, and flows held
-       only by their floor or with a weight of zero set the held flag
-       although raising AR frees nothing for them.
+       sends fewer descriptors than there are update cycles, and flows with
+       a weight of zero set the held flag although raising AR frees nothing
+       for them.
      - medium
      - The seen flag is cleared only after a whole window without a
-       descriptor of the class. A descriptor with a weight of zero does not
-       set the held flag.
+       descriptor of the class. A descriptor with a weight of zero has no
+       hold bit.
      - ``held_flag_rise``, drop-rule cases of the model self-test
-   * - The gate is a departure from the V-WFQ rule, under which a flow with
-       R above its allotment is always dropped with probability
-       (R - Aprev) / R.
+   * - A flow that drop_r drops on a stale R while its current count stays
+       within Acur does not hold AR, so with the queue below ``QMIN`` AR can
+       stay where it is for a whole window while the link is not full.
      - medium
-     - The departure is limited to flows within a factor of two of their
-       allotment and is stated in the interface specification.
-     - ``exp_sixteen``, ``exp_unresponsive``
+     - None in the rule, because a hold bit from R is the fault of the row
+       above. The behaviour is stated in the interface specification, and
+       the efficiency of the experiments is measured.
+     - ``exp_sixteen`` (efficiency 0.9538), ``exp_weighted_halving``
+   * - With ``TUPD_CFG`` below 13, held descriptors stamped before a step
+       can count for the next two steps, so AR can rise two increments past
+       the level at which it stops binding. A flow held only by a floor
+       that no AR can reach keeps AR rising below ``QMIN``.
+     - low
+     - Both are stated in the interface specification. The floor case
+       needs the class's ``ARMAX`` in the drop decision and is not fixed.
+     - ``held_flag_rise``
