@@ -206,11 +206,19 @@ with eight averaging and step datapaths, and has 10,549 cells and 636 flops
 with the one shared datapath.
 
 The configuration had 31,909 cells in ``make synth`` on commit 568f43f,
-before its class profiles and new window shift were registered. The 67
-flops added do not account for the 3,984 cells more. A plain Yosys
-synthesis of the configuration alone (``synth -flatten -noabc``) gives
-14,956 cells before the change and 14,959 after it, so the difference lies
-in the flow's mapping of the unit. Its cause has not been found.
+before its class profiles and new window shift were registered, and 35,893
+on commit 7bb1193, after it. The netlist that the flow hands to ABC is the
+same in both, apart from the 67 new flops and their output inverters (761
+AND, 6,237 MUX, 863 OR and 15 XOR gates in each), and each configuration
+bank maps to 8,084 cells in both. The difference comes from the flow's ABC
+speed script, whose result depends on the order of the objects in the
+netlist: the same netlist of the unit alone maps to 15,391 cells, and to
+17,023 cells after only its objects are sorted. The area script keeps the
+unit between 15,537 and 15,761 cells, but it would grow each bank by 1,461
+cells and change the netlist of every laid-out unit, so the flow keeps the
+speed script. Most of the extra cells are AND4 and AND3 gates fed by the
+bank limit fields, which drive both the registered limits of the next bank
+and the APB read-back.
 
 Layout, measured with ``make pnr PNR_UNITS=<unit>`` on the current RTL.
 Slacks are in picoseconds on extracted wires, and the clock column gives
@@ -252,5 +260,21 @@ registers. Its layout on commit 107d410 has 10,005 cells and no DRC
 violation, and meets setup (WC +44.8, BC +20.7 ps) and WC hold (+54.9 ps).
 It misses BC hold at 18 bank inputs by 0.4 to 6.9 ps, because the
 unbuffered last wires to the bank clock pins (about 250 µm) make the bank
-clocks later after extraction than estimated. After two attempts the miss
-is listed in the README's known issues.
+clocks later after extraction than estimated.
+
+The third attempt raised the hold margin of this partition to 55 ps, because
+a padded bank input ends at the margin less the extraction error, however
+late the register tree is clocked, and the second attempt showed an error of
+at least 37 ps. Its repair after the clock tree found 1,978 hold endpoints,
+inserted 1,985 buffers and stopped at the flow's buffer limit (RSZ-0060) with
+a worst estimated hold slack of +24.6 ps, so that layout has no result. The
+clock-tree step alone was then repeated on its placement with the buffer
+limit raised, on estimated wires only. About 33 buffers are needed per
+picosecond of margin, so the limit allows a margin of about 38 ps. Three
+delay stages in ``syn/store_clock.tcl`` leave the worst bank input where two
+do (28.5 against 28.4 ps of estimated slack), and each further stage costs
+about 31 ps of WC setup on the path from ``st_s4_set`` to ``st_s4_loc``,
+which has +5.7 ps left at eight stages. Buffered bank clock wires, which
+would remove the estimation error itself, were not tried. The flow keeps
+the settings of the second attempt, whose result is the best of the three,
+and the miss is listed in the README's known issues.

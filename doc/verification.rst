@@ -67,13 +67,12 @@ that cycle has read and cleared the held flag, and the seen bits move on at
 the end of every boundary cycle after that set.
 
 For each accepted descriptor the model queues a prediction that holds admit,
-shared, flow index, class and generation, and also R, C, Aprev, Acur, Ael,
-the over and hold bits, the sample u and the window fraction f. For
-each APB access it gives the read data, a mask of the bits that the
-specification fixes, and ``pslverr``. The mask covers every bit except the
-``CMD_RES_*`` registers after a failed command, which the specification
-leaves undefined. The raw fields of an entry that is not live are predicted
-and checked like any other.
+shared, flow index, class and generation, and also R, C, Aprev, Acur, the
+hold bit and the sample u. For each APB access it gives the read data, a
+mask of the bits that the specification fixes, and ``pslverr``. The mask
+covers every bit except the ``CMD_RES_*`` registers after a failed command,
+which the specification leaves undefined. The raw fields of an entry that is
+not live are predicted and checked like any other.
 
 The model has a self-test of its own (``dv/model/selftest``) with worked
 cases of the hash, the LFSR, the rollover, the drop rule, table commands, a
@@ -92,17 +91,21 @@ and after it with the new bank's shifts), and a class that is visited in
 every update cycle at ``TUPD_CFG`` = 8. Its held and seen cases rise below
 ``QMIN`` only with a held flow or after a whole window without traffic, and
 place the held flag at the end of t+12 exactly: a flag set in a step cycle
-counts only for the next step, and a flag survives a commit and is cleared by
-reset. Its LFSR and drop-rule values were computed outside the model from the
-specification's step and rule, including u = 0 one byte above Acur, R at and
-one byte above 2 Aprev, the allowance cap of Acur / 8 and a zero weight,
-which is over without a hold bit. Its read cases report an entry that
-is flushed and then invalidated by the flush sweep, a pinned entry of the
-same set whose mark the sweep rewrites, an entry that is stale and then
-invalidated by the scrub, a pinned entry rolled over by the scrub and then
-deleted, and ways cleared by an init sweep. A further case with ``EPOCH_W`` =
-6 checks that the scrub's rollover of a shared entry and of a pinned entry
-keeps their counts right after the epoch wraps.
+counts only for the next step, and a flag survives a commit and is cleared
+by reset. Its held flows are new flows of a profile of weight 1/256, whose
+counts pass Acur within a few descriptors, and their verdicts are worked
+from the sample u that the model reports. Its LFSR and drop-rule values were
+computed outside the model from the specification's step and rule, including
+u = 0 one byte above Acur, R at and one byte above Aprev, R at 1.5 and 2
+times Aprev at the sample that decides, a floor above the weighted share,
+counts of 2^28 - 1 against a saturated and an unsaturated allotment, and a
+zero weight, which is dropped without a hold bit. Its read cases report an
+entry that is flushed and then invalidated by the flush sweep, a pinned
+entry of the same set whose mark the sweep rewrites, an entry that is stale
+and then invalidated by the scrub, a pinned entry rolled over by the scrub
+and then deleted, and ways cleared by an init sweep. A further case with
+``EPOCH_W`` = 6 checks that the scrub's rollover of a shared entry and of a
+pinned entry keeps their counts right after the epoch wraps.
 
 Testbench
 ---------
@@ -312,8 +315,8 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
        and overflow flows from b-8 to b+8 against the profile plan, the
        default profile stored by each new flow
    * - ``apb_errors``
-     - every APB error case and every register after reset, ``WIN_ALLOW``
-       included (builds with ``EPOCH_W`` of 12 and 6)
+     - every APB error case and every register after reset, with 0x108 among
+       the unmapped words (builds with ``EPOCH_W`` of 12 and 6)
      - reset values, ``pslverr`` on each error
    * - ``forced_slot``
      - table commands and a flush marker under saturating traffic
@@ -403,13 +406,14 @@ sum of its lengths times those chances.
      - u = 0 dropped and u = 0xFFFF admitted, where no other sample drops and
        a 16-bit factor 2^16 - u would admit
    * - ``lfsr_drop_pairs``
-     - one flow of class 1 in every cycle, always over its elapsed allotment,
-       at R = 257,024 against Aprev = 256,000 with ``WIN_ALLOW`` = 0, so that
-       every descriptor is dropped for 262 of the 65,536 samples; 150,000
-       descriptors after its first window
-     - at least 300 drops, and for j = 1 to 4 the rate at which a drop
-       follows a drop j descriptors later within four standard deviations of
-       the drop rate
+     - one flow of class 1 in every cycle, with 1,004 bytes in the first cycle
+       of every 1/256 of the window, at R = 257,024 against Aprev = 256,000,
+       so that every descriptor is dropped for 262 of the 65,536 samples;
+       150,000 descriptors after its first window
+     - C of every descriptor in step with the stimulus, R above Aprev for
+       all 150,000, at least 300 drops, and for j = 1 to 4 the rate at which
+       a drop follows a drop j descriptors later within four standard
+       deviations of the drop rate
    * - ``held_flag_rise``
      - ``TUPD_CFG`` = 8 and increase shift 10. A class-2 flow at 1.21 times
        its share with the queue between ``QMIN`` and ``QMAX``, then at 0.61
@@ -418,25 +422,22 @@ sum of its lengths times those chances.
        descriptor in the first window, both classes below ``QMIN``.
        ``AR_STATUS`` read every 300 to 400 cycles and back to back over the
        first 600 cycles of the third window
-     - AR of class 2 constant from position 1,200 of the halved window, in
-       which at least 400 descriptors of the flow have R above Aprev and at
-       most 2 Aprev, none has its hold bit and none is dropped, and rising in
-       the third window; AR of class 3 constant; AR of class 5 constant until
-       the end of the second window and higher in the third
-   * - ``win_allow_commit``
-     - ``WIN_ALLOW`` and ``LFSR_SEED`` field checks; two commits of
-       ``WIN_ALLOW`` (3,000 to 0 and back) at AR fixed at 2,048,000 for class
-       1, each with a new flow that sends 512,000 bytes (2 Aprev) in the
-       window before the swap and 300 bytes in every cycle from b-8 to b+8,
-       u = 0 for the descriptor of b+4, a ``WIN_ALLOW`` write while the
-       commit is pending, and ``WIN_ALLOW`` read back to back from b-5 to
-       b+21
-     - ``LFSR_SEED`` of 0x80000000 and 0 refused and bit 31 read as zero; the
-       pending write refused; reads returning the written value up to b, the
-       old active value from b+1 to b+13 and the new one after; every Ael
-       equal to 1,000 (f + 1) plus the ``WIN_ALLOW`` of its own bank, every
-       verdict equal to the rule with its sample, and the descriptor of b+4
-       dropped under 0 and admitted under 3,000
+     - AR of class 2 constant from position 1,200 of the halved window to
+       position 600 of the third, while at least 400 descriptors of the flow
+       have R above Aprev and no hold bit and some are dropped, and rising
+       in the third window once the flow's C passes Acur; AR of class 3
+       constant; AR of class 5 constant until the end of the second window
+       and higher in the third
+   * - ``lfsr_seed_register``
+     - ``LFSR_SEED`` field checks, then two seed loads under traffic at AR
+       fixed at 2,048,000 for class 1, each with a new flow that sends
+       509,300 bytes in one window and 300 bytes in every cycle from w-8 to
+       w+8 of the next, where the write of 0x00010000 or 0x7FFFFFFF
+       completes in w
+     - ``LFSR_SEED`` of 0x80000000 and 0 refused and bit 31 read as zero;
+       the loaded seed read back; every verdict of the flow equal to the rule
+       with its sample, and the descriptor of w given u of the seed's low 16
+       bits, dropped on R under u = 0 and admitted under u = 0xFFFF
 
 ``scripts/lfsr_check.py`` takes the LFSR step from the interface
 specification. It derives the characteristic polynomial from the stepped
@@ -451,9 +452,9 @@ x^31 + x^3 + 1) to fail that test, which it does with rank 12 at j = 2. Any
 failure gives a nonzero exit status.
 
 ``lfsr_rotation`` was also run once on commit 3e65a18, whose LFSR of 16 bits
-has period 65,535 = 3 x 5 x 17 x 257 and whose drop rule had neither the
-elapsed allotment nor the gate of drop_r, with the test's expected admission
-worked from that rule. The table gives the range of admitted over expected
+has period 65,535 = 3 x 5 x 17 x 257 and whose drop rule was the plain rule
+of the current specification, with the test's expected admission worked from
+that rule. The table gives the range of admitted over expected
 bytes across the positions of the rotation and the largest deviation in
 standard deviations, for that run and for the 31-bit LFSR.
 
@@ -807,6 +808,9 @@ so one window of 2^14 cycles carries 1,066,667 bytes.
      - ``make experiments``
      - ``make test``
 
+The ``WIN_ALLOW`` row applied to a register that the final design does not
+have, and the register held 3,000 bytes, its reset value, in every run.
+
 The target is met when, on every seed, every flow is within 5% of its
 weighted share over the measured span. A run whose span holds fewer loss
 events of the weight-5 source than the table gives cannot decide the target
@@ -1063,8 +1067,8 @@ the span first and the figure beside it second.
 ================================ ==== ======== ======== ========== ===================================
 Test                             Seed Windows  Fairness Efficiency Result
 ================================ ==== ======== ======== ========== ===================================
-``exp_sixteen``                  1    21..30   0.9981   0.9529     pass
-``exp_unresponsive``             1    21..30   0.9644   0.9981     unresponsive flow at 1.543 times
+``exp_sixteen``                  1    21..30   0.9979   0.9538     pass
+``exp_unresponsive``             1    21..30   0.9434   1.0000     unresponsive flow at 1.757 times
                                                                    its share
 ``exp_weighted``                 1    21..30   1.0000   0.9830     largest deviation 2.22%
 ``exp_weighted_line``            1    21..220  1.0000   0.9887     1.66%, 2.56% over 211..220
@@ -1074,39 +1078,20 @@ Test                             Seed Windows  Fairness Efficiency Result
 ``exp_commit``                   1    15..24   0.9984   0.9540     fairness index at 0.97 or above
                                                                    from the second window after the
                                                                    commit
-``exp_weighted_aimd``            1    51..60   0.9923   1.0000     21.21% (flow 1), target missed
-``exp_weighted_aimd``            2    51..60   0.9966   1.0000     12.21% (flow 1), target missed
-``exp_weighted_aimd``            3    51..60   0.9986   1.0000     6.37% (flow 1), target missed
-``exp_weighted_aimd_commit``     1    59..68   0.9985   1.0000     fairness index at 0.97 or above
-                                                                   only from window 16 after the
-                                                                   commit; 8.66% (flow 1), target
-                                                                   missed
-``exp_weighted_aimd_commit``     2    59..68   0.9981   1.0000     fairness index at 0.97 or above
-                                                                   from window 1; 10.31% (flow 1),
-                                                                   target missed
-``exp_weighted_aimd_commit``     3    59..68   0.9963   1.0000     fairness index 0.958 in the last
-                                                                   window; 13.58% (flow 1), target
-                                                                   missed
-``exp_weighted_halving``         1    41..260  0.9899   0.9996     18.94% (flow 1), 12.46% over
+``exp_weighted_aimd``            1    51..60   0.9958   1.0000     14.98% (flow 1), target missed
+``exp_weighted_aimd``            2    51..60   0.9995   1.0000     5.12% (flow 1), target missed
+``exp_weighted_aimd``            3    51..60   0.9991   1.0000     5.36% (flow 3), target missed
+``exp_weighted_aimd_commit``     1    59..68   0.9990   1.0000     6.71% (flow 1), target missed
+``exp_weighted_aimd_commit``     2    59..68   0.9987   1.0000     7.87% (flow 1), target missed
+``exp_weighted_aimd_commit``     3    59..68   0.9981   1.0000     9.84% (flow 1), target missed
+``exp_weighted_halving``         1    41..260  0.9831   0.9688     22.97% (flow 5), 35.32% over
                                                                    251..260, target missed
-``exp_weighted_halving``         2    41..260  0.9807   0.9997     25.81% (flow 1), 46.81% over
+``exp_weighted_halving``         2    41..260  0.9857   0.9665     20.56% (flow 5), 40.26% over
                                                                    251..260, target missed
-``exp_weighted_halving``         3    41..260  0.9869   0.9992     25.57% (flow 1), 20.87% over
+``exp_weighted_halving``         3    41..260  0.9944   0.9565     10.54% (flow 1), 20.34% over
                                                                    251..260, target missed
-``exp_weighted_halving_commit``  1    48       0.9569   0.9966     52.83% (flow 1), 23.12% over
-                                                                   41..48, target missed
-``exp_weighted_halving_commit``  2    48       0.9944   0.9912     14.05% (flow 1), 22.26% over
-                                                                   41..48, target missed
-``exp_weighted_halving_commit``  3    48       0.9940   0.9961     14.53% (flow 1), 26.76% over
-                                                                   41..48, target missed
-``exp_weighted_paper``           1    101..600 0.9288   1.0000     59.92% (flow 1), 34.90% over
-                                                                   591..600; no loss event of the
-                                                                   weight-5 flow in the span, so the
-                                                                   run cannot decide
-``exp_weighted_paper``           2    101..600 0.9511   1.0000     43.98% (flow 2), 25.47% over
-                                                                   591..600; as seed 1
-``exp_weighted_paper``           3    101..600 0.9348   1.0000     55.84% (flow 1), 30.18% over
-                                                                   591..600; as seed 1
+``exp_weighted_halving_commit``  1-3  48                           see the README
+``exp_weighted_paper``           1-3  101..600                     see the README
 ================================ ==== ======== ======== ========== ===================================
 
 The windows of ``exp_commit`` are those after the commit, those of
@@ -1122,15 +1107,35 @@ it as before.
 
 The experiments with responsive sources miss the target on every seed. In
 ``exp_weighted_halving`` the batch standard deviation of the weight-1 flow
-over the 220 windows is 2.7% to 3.0%, where the sawtooth estimate under
-`Measured span`_ gave 0.07%, so three standard deviations are 8% to 9% and
-the span is shorter than the target needs. Within the eighth
-window after the commit of ``exp_weighted_halving_commit`` they are 15% to
-17%, and over the span of ``exp_weighted_paper`` 12% to 14%. The causes are
-under `Causes of the remaining misses`_. ``exp_weighted_aimd`` met the target
-on seeds 1 and 3 before the changes to the drop rule (4.40% and 3.61%) and
-misses it now. The efficiency of ``exp_sixteen`` fell from 0.9891 to 0.9529
-with the same changes, close to the limit of 0.95, and has not been traced.
+over the 220 windows is 2.2% to 2.3%, where the sawtooth estimate under
+`Measured span`_ gave 0.07%, so three standard deviations are about 7% and
+the span is shorter than the target needs. The causes are under `Causes of
+the remaining misses`_.
+
+The largest deviations of the responsive experiments are compared below with
+two earlier states of the drop rule. The first revision gated the test on R
+by an allotment for the elapsed part of the window, and was replaced by the
+current rule because it made ``exp_weighted_aimd`` worse. Before the change
+the rule had no hold bit, and AR rose below ``QMIN`` at every update.
+
+=============================== ================== ================== ================
+Test, seeds 1 to 3              Before the change  First revision     Current design
+=============================== ================== ================== ================
+``exp_weighted_aimd``           4.40, 5.52, 3.61%  21.2, 12.2, 6.4%   14.98, 5.12,
+                                                                      5.36%
+``exp_weighted_aimd_commit``    9.47, 8.16, 6.78%  8.7, 10.3, 13.6%   6.71, 7.87,
+                                                                      9.84%
+``exp_weighted_halving``        62.4, 108.4,       18.9, 25.8, 25.6%  22.97, 20.56,
+                                29.6% (ten                            10.54%
+                                windows)
+``exp_weighted_halving_commit`` not run            52.8, 14.1, 14.5%  see the README
+``exp_weighted_paper``          not run            59.9, 44.0, 55.8%, see the README
+                                                   too few loss
+                                                   events to decide
+=============================== ================== ================== ================
+
+The efficiency of ``exp_sixteen`` fell from 0.9891 before the change to
+0.9538, close to the limit of 0.95, and has not been traced.
 
 The AIMD settings were chosen by comparing the source settings below with
 seed 1 on an earlier fair-share controller. That controller averaged each
@@ -1159,71 +1164,86 @@ flow at about twice its fair share and most TCP flows above 85% of theirs.
 Causes of the remaining misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The misses of the current design were traced on the runs of the table above
-(``+TRACE``, see `Traces`_), and the figures are from
-``scripts/weighted_trace.py`` and the trace files.
+The misses of the current design were traced on seeds 1 to 3 of
+``exp_weighted_halving``, ``exp_weighted_aimd`` and
+``exp_weighted_aimd_commit`` (``+TRACE``, see `Traces`_), and the figures are
+from ``scripts/weighted_trace.py`` and the trace files. Every allotment is its
+weight times AR, so AR over the weight-1 share is also every flow's allotment
+over its share.
 
-``exp_weighted_aimd`` and ``exp_weighted_aimd_commit`` miss because the gate
-of drop_r lets the weight-1 flow take more than its allotment. Over windows
-51 to 60 of ``exp_weighted_aimd`` AR holds at 1.02 times the weight-1 share on
-seeds 2 and 3 and between 0.99 and 1.12 on seed 1, and the weight-1 flow's
-count is 1.24 to 1.38 of its allotment, as it was before the change (1.21 to
-1.31). drop_r now applies only while the flow is over, and 36% to 44% of the
-weight-1 flow's packets arrive while its count is within the elapsed
-allotment. It therefore loses 11% to 17% of its bytes, against a mean
-(R - Aprev)/R of 19% to 28%, and admits 1.10 to 1.15 of its allotment, where
-the earlier rule held it to 0.97 to 0.99. The other flows admit 0.91 to 1.01
-of theirs. The weight-1 flow's throughput per window now swings with a
-standard deviation of 0.18 to 0.25 of its share, against 0.06 to 0.09
-before. Over windows 9 to 18 after the commit of
-``exp_weighted_aimd_commit`` 29% to 38% of its packets are exempt in the same
-way, it loses 10% to 14% of its bytes against a mean (R - Aprev)/R of 15% to
-20%, and admits 1.02 to 1.08 of its allotment (0.97 to 0.99 before). The
-larger swings take the fairness index of single windows below 0.97 (windows
-2, 14 and 15 after the commit on seed 1, and 8, 11 and 18 on seed 3).
+``exp_weighted_aimd`` misses because AR stops moving above the shares while
+the averaged depth stays between ``QMIN`` and ``QMAX``. AR holds at 1.1633
+times the weight-1 share from window 47 on seed 1, and at 1.0576 from window
+41 on seed 2 and from window 38 on seed 3. Over windows 51 to 60 the averaged
+depth never falls below ``QMIN`` and never reaches ``QMAX`` (its extremes are
+1.87 to 2.45 ``QMIN`` and 0.67 to 0.84 ``QMAX``), so every step of the class
+takes the case that keeps AR. The held flag plays no part there. It is set in
+9 or 10 of the ten windows by the weight-1 flow, whose count is 1.24 to 1.30
+of its allotment on average, but it counts only below ``QMIN``. The weight-1
+flow loses 17% to 24% of its bytes and admits 0.99 to 1.00 of its allotment,
+so it takes the whole excess of AR over its share, while the flows of weights
+3 to 5 stay at 0.83 to 0.87 of their allotments and are not dropped. The
+admitted total is 0.99 to 1.02 of the link, so the queue grows slowly (on
+seed 1 the mean averaged depth rises from 94 KB in window 48 to 186 KB in
+window 60) and does not reach ``QMAX`` within the run. The level of AR was set
+by the last rise before the hold. On seed 1 the averaged depth was below
+``QMIN`` for 62% of window 47, with the weight-1 flow held, and AR rose by
+five steps of 1/32 from 0.9974 times the share. The weight-1 flow ends at
+1.150, 1.051 and 1.038 of its share on seeds 1 to 3, and on seed 3 the
+deciding deviation is that of the weight-3 flow, at 0.946.
 
-``exp_weighted_halving`` misses because AR still climbs below ``QMIN`` and the
-allotments stop binding for the heavier flows. Over windows 41 to 260 the
-averaged depth is below ``QMIN`` 7% to 11% of the time, in 29 to 38 windows.
-The held flag does not stop the rise, because every flow is over at some
-packet in most windows. Each flow has held packets in 116 to 174 of the 220
-windows but a count above its whole-window allotment in only 17 to 81. AR
-rose in 28 to 34 windows, and in those windows the counts of the held flows
-were 0.63 to 1.09 of their allotments on average. AR stands at a median of
-1.23 to 1.53 times the weight-1 share and reaches 1.9 to 2.1. The weight-1
-flow's count is above its allotment in 66 to 81 windows and the weight-5
-flow's in 17 to 19, the weight-1 flow takes 91 to 93 loss events against 21
-to 27, and their windows average 16 to 17 segments against 56 to 65, a ratio
-of 3.3 to 4.0 instead of 5. The weight-1 flow admits 1.19 to 1.26 of its
-share and the weight-5 flow 0.83 to 0.96.
+``exp_weighted_aimd_commit`` misses in the same way. Over windows 9 to 18
+after the commit the averaged depth is never below ``QMIN``, and AR holds at
+1.086 and 1.083 times the weight-1 share on seeds 1 and 2. On seed 3 it falls
+once, from 1.187 to 1.043, when the averaged depth reaches ``QMAX`` for 0.7%
+of the span. The weight-1 flow's count passes its whole-window allotment in 6
+or 7 of the ten windows, it takes 15 to 17 loss events, loses 7% to 8% of its
+bytes and admits 1.07 to 1.11 of its share. The weight-5 flow admits 0.99 to
+1.01 of its own.
 
-``exp_weighted_halving_commit`` misses because R and C, counted over 2^20
-cycles, no longer follow a flow whose sawtooth repeats about fifteen times in
-that window. In 11 of the 24 windows after the commits of the three seeds the
-weight-1 flow's count passes its whole-window allotment, by 11% to 84%, and
-most of its drops in those windows come from drop_c, which starts only at
-Acur. Before 8 of these windows R was 0.70 to 1.22 of Aprev, where drop_r
-drops few or no packets however far the flow's current rate is above its
-allotment. In the window after such a one drop_r holds the flow near its
-allotment again, so its throughput alternates from window to window, and the
-largest deviation of single windows after the commit ranges from 4% to 68%.
-The weight-5 flow stays at 0.63 to 1.03 of its allotment.
+``exp_weighted_halving`` misses because the weight-1 flow keeps AR rising
+below ``QMIN`` while the heavier flows, cut several times in one window, do
+not use their allotments. Over windows 41 to 260 the averaged depth is below
+``QMIN`` 31% to 38% of the time, in 82 to 94 of the 220 windows and down to
+0.002 ``QMIN``, and at or above ``QMAX`` 2.2% to 2.8% of the time, in 16 to 21
+windows. A packet with its hold bit set arrives in 95 to 107 windows, and in
+50 to 64 of the windows below ``QMIN``. AR rises in 59 to 69 windows (149 to
+199 steps) and falls in 16 to 20 (76 to 98 steps), and stands at a median of
+1.58 to 1.61 times the weight-1 share, between 0.80 and 2.16.
 
-``exp_weighted_paper`` cannot decide, because the weight-5 flow has no loss
-event in the span. After the losses of the first ten windows the queue
-empties, and the averaged depth is below ``QMIN`` in 12 to 18 of the first
-100 windows. The flows are over at some packet in many of these windows with
-counts of only 0.40 to 0.67 of their allotments (the weight-1 flow has held
-packets in 37 to 54 of the first 100 windows and a count above its allotment
-in 3), so AR climbs to 3.30 to 3.75 times the weight-1 share. The queue then
-stays between ``QMIN`` and ``QMAX`` for the rest of the run (averaged depth
-0.73 to 2.23 MB), and AR holds, falling only on seed 2, to 2.10. With every
-allotment at two to four times its share, the weight-4 and weight-5 flows
-never pass their allotments in the span, and the flows share by their own
-dynamics. The weight-1 flow takes 1.36 to 1.60 of its share and the weight-5
-flow 0.67 to 0.87, and the weight-1 flow's throughput per window swings with
-a standard deviation of 1.15 to 1.40 of its share, because the flows send
-their windows in bursts through a queue of up to two windows.
+The lighter flows reach their whole-window allotments most often, and they
+set the held flag.
+
+================ ======== ======== ======== ======== ========
+Flow weight      1        2        3        4        5
+================ ======== ======== ======== ======== ========
+Windows above    47-59    27-33    18-24    14-20    12-15
+allotment
+Loss events      173-197  95-114   70-81    52-72    57-63
+Windows with a   73-82    45-52    30-38    20-30    20-23
+loss event
+C/allotment in   0.72-    0.63-    0.55-    0.52-    0.58-
+loss windows     0.76     0.69     0.68     0.63     0.65
+C/allotment in   0.54-    0.46-    0.39-    0.36-    0.23-
+the next window  0.65     0.52     0.47     0.45     0.35
+Mean window,     12.8-    24.1-    33.4-    42.8-    46.4-
+segments         13.8     27.5     38.7     50.2     52.7
+Admitted/share   1.105-   1.048-   0.962-   0.922-   0.770-
+                 1.133    1.143    1.082    1.042    0.914
+================ ======== ======== ======== ======== ========
+
+A flow takes two to three loss events in each window with a loss, and up to
+six. 60% to 79% of the weight-5 flow's drops and 69% to 74% of the weight-1
+flow's are made on R alone, because R stays at the count of the window before
+the cut. The weight-5 flow therefore falls to 0.23 to 0.35 of its allotment
+in the window after a loss and climbs back by one segment per round trip,
+and its window averages about that of the weight-4 flow, 3.4 to 4.1 times
+the weight-1 flow's instead of 5. The queue empties after these cuts, and
+each rise of AR that the held weight-1 flow allows raises the other
+allotments further above their use.
+
+``exp_weighted_paper`` and ``exp_weighted_halving_commit`` have not been
+traced on the current design. Their figures are in the README.
 
 Causes of the weighted misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
