@@ -169,35 +169,39 @@ Results
 -------
 
 Synthesis of the full-size design at the slow corner, measured with
-``make BUILD=build synth`` on commit 7bb1193:
+``make BUILD=build synth`` on commit 618cb9d:
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-Cells                           98,857 (98,791 standard cells)
-Flops                           13,731
+Cells                           95,121 (95,055 standard cells)
+Flops                           13,851
 Latches                         0
 Macros                          64 fakeram7_2048x39, 2 fakeregfile_128x64
-Area                            228,198 µm²
-Worst setup slack, data pins    +991.7 ps
+Area                            227,886 µm²
+Worst setup slack, data pins    +920.3 ps
 =============================== ==========================================
 
 No path has negative slack after synthesis. The worst endpoints are the
-flops of the configuration's shadow bank, written from the APB address
-decode. The cells of each unit, with its submodules, from the hierarchy of
-the synthesis report:
+averages of the fair-share controller, written from the visited class. The
+cells of each unit, with its submodules, from the hierarchy of the
+synthesis report, on commit 7bb1193 before the LFSR and fair-share change
+and on commit 618cb9d after it:
 
-=========================== ======
-Unit                        Cells
-=========================== ======
-``brc_afd_config``          35,893
-``brc_afd_lookup``          14,730
-``brc_afd_decide``          14,409
-``brc_afd_counters``        11,119
-``brc_afd_fairshare``       10,549
-``brc_afd_store``           10,067
-``brc_afd_sched``           1,901
-=========================== ======
+=========================== ======= =======
+Unit                        Before  After
+=========================== ======= =======
+``brc_afd_config``          35,893  31,514
+``brc_afd_lookup``          14,730  14,772
+``brc_afd_decide``          14,409  14,531
+``brc_afd_counters``        11,119  11,119
+``brc_afd_fairshare``       10,549  10,843
+``brc_afd_store``           10,067  10,067
+``brc_afd_sched``           1,901   2,086
+=========================== ======= =======
+
+The configuration and the lookup change by more than their RTL because of
+the ABC mapping described below.
 
 The meter is smaller than the size above which the flow keeps a module, so
 its cells are counted with the top level (189 cells with the reset
@@ -220,34 +224,38 @@ speed script. Most of the extra cells are AND4 and AND3 gates fed by the
 bank limit fields, which drive both the registered limits of the next bank
 and the APB read-back.
 
-Layout, measured with ``make pnr PNR_UNITS=<unit>`` on the current RTL.
+Layout, measured with ``make pnr PNR_UNITS=<unit>`` on the commit given.
 Slacks are in picoseconds on extracted wires, and the clock column gives
 the range of latency over the register clock pins at each corner:
 
-===================== ======= ======= ======= ======= ======= ============= ============= ===
-Unit                  Cells   Setup   Hold    Setup   Hold    Clock WC      Clock BC      DRC
-                              WC      WC      BC      BC
-===================== ======= ======= ======= ======= ======= ============= ============= ===
-``brc_afd_lookup``    18,926  +89.1   +81.0   +255.7  +25.0   156.7-187.9   89.0-109.0    0
-``brc_afd_sched``     2,981   +118.6  +91.3   +275.3  +26.7   115.4-130.1   58.8-66.8     0
-``brc_afd_meter``     279     +107.8  +90.4   +270.4  +28.1   67.1-78.8     31.9-37.0     0
-``brc_afd_decide``    15,150  +121.5  +77.2   +258.0  +20.2   149.2-188.2   84.2-106.8    0
-``brc_afd_counters``  13,266  +122.3  +91.6   +275.1  +25.4   152.6-172.2   84.8-97.9     0
-way bank              2,567   +164.5  +37.1   +294.8  +34.2   311.4-560.2   207.3-343.2   0
-``brc_afd_fairshare`` 12,764  +83.9   +91.5   +260.6  +22.6   115.5-145.7   65.5-84.3     0
-===================== ======= ======= ======= ======= ======= ============= ============= ===
+===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
+Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC      Clock BC      DRC
+                                      WC      WC      BC      BC
+===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
+``brc_afd_lookup``    b60f4be 18,926  +89.1   +81.0   +255.7  +25.0   156.7-187.9   89.0-109.0    0
+``brc_afd_sched``     0c5339f 3,449   +118.2  +91.4   +273.7  +26.7   118.0-135.2   60.0-69.3     0
+``brc_afd_meter``     618cb9d 279     +107.8  +90.4   +270.4  +28.1   67.1-78.8     31.9-37.0     0
+``brc_afd_decide``    618cb9d 15,260  +138.8  +81.7   +282.6  +23.7   149.1-188.2   83.7-106.8    0
+``brc_afd_counters``  450b4e7 13,266  +122.3  +91.6   +275.1  +25.4   152.6-172.2   84.8-97.9     0
+way bank              3e65a18 2,567   +164.5  +37.1   +294.8  +34.2   311.4-560.2   207.3-343.2   0
+``brc_afd_fairshare`` 4d285f6 12,770  +93.5   +91.5   +262.2  +27.6   115.8-140.0   63.9-80.0     0
+===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
 
-The way bank is ``brc_afd_store_bank`` with its 16 macros. It was laid out
-on commit 7bb1193, whose floorplan narrows the channels, the pin strip and
-the edges around the macro columns. The drop decision and the counters were
-laid out on commit 450b4e7, whose RTL of both units is the current one.
+The configuration has no finished layout on the current RTL. Its run on
+commit 618cb9d was in detailed routing when the work stopped, so no figure
+is given for it, and an earlier run on the first revision of the change was
+stopped in detailed routing when ``WIN_ALLOW`` was removed.
 
-The fair-share controller was laid out on commit ea7f61c. The
-configuration has no finished layout on the current RTL. Its run was in
-detailed routing when the work stopped, so no figure is given for it. After its clock tree the configuration had
-no setup violation and 3,279 hold buffers. Before its class profiles were
-registered, its earlier run had ended the setup repair after the clock tree
-at -19.9 ps, at the ``cfg_dprof`` outputs.
+The way bank is ``brc_afd_store_bank`` with its 16 macros, laid out again
+with unchanged RTL for the abstract of the third store attempt, with the
+same figures as before. The counters' RTL has not changed since their
+layout. The lookup row is the layout of its RTL before its internal signals
+were renamed. ``make equiv`` synthesizes the lookup with its submodules from
+the current sources and from commit 3e65a18 and proves the two netlists
+equivalent with ``yosys-abc dsec``, so that layout is kept. The flow's own
+netlist of the renamed lookup has 14,772 cells against 14,730 before,
+because ABC's mapping depends on the order of names, as described for the
+configuration above.
 
 The first layout of the rest of the store stopped in clock-tree synthesis.
 Hold repair reached the flow's buffer limit with -258.3 ps left at the way

@@ -1493,18 +1493,19 @@ It also reports the cycles in which any data output is unknown.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` was run on commit 7bb1193, whose netlist has 98,857 cells
-(98,791 standard cells), 13,731 flops, 64 fakeram7_2048x39 and 2
-fakeregfile_128x64. The RTL after it differs only in comments. All four runs
-passed:
+``make gates`` was run on commit 618cb9d, whose netlist has 95,121 cells
+(95,055 standard cells), 13,851 flops, 64 fakeram7_2048x39 and 2
+fakeregfile_128x64, with the case files written from the model of that
+commit. The RTL after it is the same. All four runs passed. The run times
+were measured with three layouts and a CI run on the same eight cores:
 
 ================ ============================== ============== ==========
 Run              Checked                        Same-row edges Run time
 ================ ============================== ============== ==========
-RTL, case        2,323 verdicts, 21 reads       3,118          about 10 s
-RTL, X-start     control outputs, first verdict 2,816          a few s
-Netlist, case    2,323 verdicts, 21 reads       3,118          1,331.7 s
-Netlist, X-start control outputs, first verdict 2,816          624.2 s
+RTL, case        2,323 verdicts, 21 reads       3,118          under 1 min
+RTL, X-start     control outputs, first verdict 2,816          under 1 min
+Netlist, case    2,323 verdicts, 21 reads       3,118          2,015.7 s
+Netlist, X-start control outputs, first verdict 2,816          901.7 s
 ================ ============================== ============== ==========
 
 At every same-row edge the register-file model returned the whole location

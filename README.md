@@ -38,9 +38,15 @@ location row and the lookup's S8 fields on their way to the way banks.
 - Jumping-window rate meter with 28-bit counts and lazy epoch rollover,
   T_w = 2^14 to 2^20 cycles.
 - Per-class fair share from one averaging and one step datapath that visit
-  the eight classes in turn, per-flow weight profiles and minimum-rate floors,
-  drop rule without a divider, with a second test against the current window
-  that holds flows sending in alternate windows to their share.
+  the eight classes in turn. Below QMIN the fair share rises only while a
+  flow of the class is above its allotment in the current window, or after
+  a whole window without traffic, so sources that have just cut their rate
+  do not drive it up.
+- Per-flow weight profiles and minimum-rate floors, and a drop rule without a
+  divider, with a second test against the current window that holds flows
+  sending in alternate windows to their share. The random sample comes from
+  a 31-bit LFSR of prime period that leaps 16 steps per descriptor, so a
+  flow in any fixed rotation of arrivals sees every sample.
 - Two configuration banks committed as a new generation at a window boundary.
   Every verdict carries the generation it used.
 - Table commands (install or pin, unpin, set profile, delete, look up, read by
@@ -77,12 +83,15 @@ The test command is `.ci/run`, which checks the tools and runs `make ci`.
 | `make coverage` | Line, branch and toggle coverage and the cover points, over every test list |
 | `make formal` | SymbiYosys proofs of the verdict FIFO, the scheduler, the store and the forwarding between the lookup and the store |
 | `make mutants` | The mutant table's rows of the units enabled in CI |
+| `make experiments` | The deciding runs of the weighted experiments that are too long for CI (`dv/tests/experiments.txt`) |
+| `make equiv` | Proof that the synthesized lookup with its renamed signals is equivalent to its laid-out RTL (commit 3e65a18), by `yosys-abc dsec` |
 | `make synth` | Full-size synthesis in the OpenROAD flow with timing at the slow corner |
 | `make pnr` | Layout unit by unit (`PNR_UNITS=...`, all units and the store's way-bank partition by default) with the signoff report of each; fails when a unit misses |
 | `make gates` | Gate-level tests of the `make synth` netlist in Icarus: the netlist case and the X-start test |
 
-`make ci` runs lint, test, elab, coverage, formal and mutants. `make synth`,
-`make pnr` and `make gates` are release checks that run outside it.
+`make ci` runs lint, test, elab, coverage, formal and mutants, and prints
+the time of each stage at the end. `make synth`, `make pnr`, `make gates`,
+`make experiments` and `make equiv` run outside it.
 
 Tools: Verilator 5.052, slang 11, Verible, Yosys 0.69 with read_slang,
 SymbiYosys and eqy, Icarus Verilog 13, Python 3 with NumPy, and for
@@ -91,12 +100,13 @@ platform, found through `FLOW_HOME`.
 
 ## Release status
 
-This is not a release. Seven of the nine layout partitions meet every check
-of `make pnr`. The rest of the store misses BC hold by 6.9 ps after two attempts, and
-the configuration has no finished layout on the current RTL (see the layout
-table and the known issues). The gate-level checks of
-`make gates` pass. The block is therefore not called release 1.0, and the
-`ID` register keeps its value.
+This is not a release. The rest of the store misses BC hold after three
+layout attempts and the configuration has no finished layout on the final
+RTL (see the layout table and the known issues), so not every partition
+meets the checks of `make pnr`, and the weighted target is missed with
+responsive sources. The gate-level checks of `make gates` pass on the
+final netlist. The block is therefore not called release 1.0, and
+the `ID` register keeps its value.
 
 ## Measured results
 
@@ -107,41 +117,45 @@ this repository's RTL, with the settings stated.
 |---|---|---|---|
 | Descriptors accepted per cycle at full load, sink always ready | 1 | 1.000000 in every test without maintenance traffic; forced slots only for commands, flushes and a late scrub | `make test` |
 | Verdict latency | fixed, at most 14 | 13 in every verdict of every unblocked test | `make test` |
-| Verdicts, `desc_ready` and APB responses checked against the reference model | all, every cycle | all, in 108 top-level runs; the eight runs of the known failures miss only their fairness target, which `make test` checks before it excuses them | `make test` |
-| Sixteen constant-rate flows, flow i at i times the fair share | Jain at least 0.97, efficiency at least 0.95 | Jain 0.9979, efficiency 0.9891 | `make test` (exp_sixteen) |
-| One line-rate unresponsive flow among fifteen AIMD flows | reported | Jain 0.9199, efficiency 0.9884, unresponsive flow 1.93 times its share; the V-WFQ paper's section 3.3.2 reports about twice the fair share for it, with most responsive flows above 85% of theirs | `make test` (exp_unresponsive) |
-| Five flows weighted 1:2:3:4:5, each offering twice its share | every flow within 5% | largest deviation 2.1% | `make test` (exp_weighted) |
-| The same at line rate from every flow, 1500-byte packets | every flow within 5% | largest deviation 3.6% on seed 1 and 10.14% on seed 32; missed on seed 32 | `make test` (exp_weighted_line) |
-| Five AIMD flows weighted 1:2:3:4:5 (the V-WFQ paper's section 3.3.3), each source keeping 0.98 of its window on a loss and adding eight segments per round trip | every flow within 5% | largest deviation 4.40%, 5.52% and 3.61% on seeds 1 to 3; missed on seed 2 | `make test` (exp_weighted_aimd) |
-| The same with sources that halve their window once per loss event and add one segment per round trip (1,500-byte segments, 2,048-cycle reaction delay) | every flow within 5% | largest deviation 62.4%, 108.4% and 29.6% on seeds 1 to 3; missed on every seed | `make test` (exp_weighted_halving) |
+| Verdicts, `desc_ready` and APB responses checked against the reference model | all, every cycle | all, in 117 top-level runs; 108 pass, and the nine runs of the known failures miss only their fairness target, which `make test` checks before it excuses them | `make test` |
+| Sixteen constant-rate flows, flow i at i times the fair share | Jain at least 0.97, efficiency at least 0.95 | Jain 0.9979, efficiency 0.9538 | `make test` (exp_sixteen) |
+| One line-rate unresponsive flow among fifteen AIMD flows | reported | Jain 0.9434, efficiency 1.0000, unresponsive flow 1.76 times its share; the V-WFQ paper's section 3.3.2 reports about twice the fair share for it | `make test` (exp_unresponsive) |
+| Five flows weighted 1:2:3:4:5, each offering twice its share | every flow within 5% | largest deviation 1.72% | `make test` (exp_weighted) |
+| The same at line rate from every flow, 1,500-byte packets, over 200 windows | every flow within 5% | largest deviation 1.66%, 2.31%, 2.66% and 1.73% on seeds 1, 2, 3 and 32 | `make test` (exp_weighted_line) |
+| Five AIMD flows weighted 1:2:3:4:5 (the V-WFQ paper's section 3.3.3), each source keeping 0.98 of its window on a loss and adding eight segments per round trip | every flow within 5% | largest deviation 14.98%, 5.12% and 5.36% on seeds 1 to 3; missed | `make test` (exp_weighted_aimd) |
+| The same with sources that halve their window once per loss event and add one segment per round trip (1,500-byte segments, 2,048-cycle reaction delay), over windows 41 to 260 | every flow within 5% | largest deviation 22.97%, 20.56% and 10.54% on seeds 1 to 3; missed | `make test` (exp_weighted_halving) |
+| The paper's third experiment at its proportions (T_w against the round trip, QMIN and QMAX against one window of bytes, 600 windows), halving sources, over windows 101 to 600 | every flow within 5%, with at least three loss events of the weight-5 flow in the span | largest deviation 10.97%, 3.44% and 7.50% on seeds 1 to 3, with 2, 1 and 1 loss events of the weight-5 flow, so no seed decides the target; beside it, windows 591 to 600 give 25.2%, 24.6% and 38.6% | `make experiments` (exp_weighted_paper) |
+| The halving sources of exp_weighted_halving across a commit to T_w = 2^20, over the eighth window after the commit | every flow within 5% | largest deviation 83.9%, 79.6% and 78.6% on seeds 1 to 3; missed | `make experiments` (exp_weighted_halving_commit) |
 | Fairness after a commit changing a weight and T_w | back to target within eight windows | Jain at least 0.97 from the second window on | `make test` (exp_commit) |
-| The same with the five AIMD flows of exp_weighted_aimd, weight 5 set to 4 and T_w to 2^15 | back to target within eight windows | Jain at least 0.97 from the first window on every seed; largest deviation over windows 9 to 18 after the commit 9.47%, 8.16% and 6.78% on seeds 1 to 3; missed on every seed | `make test` (exp_weighted_aimd_commit) |
-| Line and branch coverage of the RTL | 90% | 100% of 943 lines and 364 branches, no exclusion; toggles 98.02% | `make coverage` |
-| Cover points of the verification plan | all hit | 103 of 103 | `make coverage` |
+| The same with the five AIMD flows of exp_weighted_aimd, weight 5 set to 4 and T_w to 2^15 | back to target within eight windows | largest deviation over windows 9 to 18 after the commit 6.71%, 7.87% and 9.84% on seeds 1 to 3; missed | `make test` (exp_weighted_aimd_commit) |
+| Equal flows at line rate in fixed rotations of 5, 15 and 17 descriptors, 12,000 descriptors per flow | every flow within three binomial spreads of its expected admitted bytes | largest deviation 1.72, 1.75 and 1.82 spreads; the 16-bit LFSR of the earlier design gives 1.71, 4.01 and 6.80 | `make test` (lfsr_rotation) |
+| Line and branch coverage of the RTL | 90% | 100% of 972 lines and 368 branches, no exclusion; toggles 98.06% | `make coverage` |
+| Cover points of the verification plan | all hit | 109 of 109 | `make coverage` |
 | Formal proofs | pass | 15 of 15 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order and the flush and scrub visit bounds in five tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
-| Mutants | 30, at most two waived | 59 rows, 25 of them drawn over the changed RTL: 56 killed, 1 proved equivalent with eqy, 2 waived as equivalent (see the mutant table) | `make mutants` |
-| Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +991.7 ps; 98,857 cells, 13,731 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 228,198 µm² | `make synth` (commit 7bb1193) |
-| Fair-share controller after synthesis | shared datapath | 10,549 cells, down from 20,286 with a datapath per class | `make synth` (commit 7bb1193) |
-| Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register reads compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 7bb1193) |
-| Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit 7bb1193) |
+| Mutants | 30, at most two waived | 66 rows, 8 of them drawn over the LFSR and fair-share change. In the run of `.ci/run` on commit 616f97c every row's test failed except M75, M77 and M83, M21 (equivalent, left to the runner's eqy proof) and the waived M08 and M58. M75 was then put back on its line and M77 and M83 moved to tests that kill them, and those three rows were run again alone and killed | `make mutants` |
+| Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +920.3 ps; 95,121 cells, 13,851 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,886 µm² | `make synth` (commit 618cb9d) |
+| Cells of the changed units after synthesis, before and after this change | reported | configuration 35,893 and 31,514, drop decision 14,409 and 14,531, fair-share controller 10,549 and 10,843, scheduler 1,901 and 2,086, lookup 14,730 and 14,772 | `make synth` (commits 7bb1193 and 618cb9d) |
+| Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register reads compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 618cb9d) |
+| Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit 618cb9d) |
 
-The experiments run at T_w = 2^14 cycles and measure the admitted bytes
-that leave the egress queue over the last ten windows (30 windows in all,
-60 for the weighted AIMD runs). The fairness index and efficiency are those
-of the V-WFQ paper's section 3.2, and `scripts/fairness.py` recomputes them
-with NumPy from the logged verdicts and fails when they differ from the
-testbench's. The controller settings written by the tests, class 0:
+The experiments run at T_w = 2^14 cycles unless stated and measure the
+admitted bytes that leave the egress queue over their measured span, which
+the verification plan fixes with every other setting of the weighted
+experiments. The fairness index and efficiency are those of the V-WFQ
+paper's section 3.2, and `scripts/fairness.py` recomputes them with NumPy
+from the logged verdicts and fails when they differ from the testbench's.
+The controller settings written by the tests, class 0:
 
 | Register | Value |
 |---|---|
 | `WIN_CFG.K` | 14 |
 | `TUPD_CFG` | 1024 |
-| `CLS_QMIN`, `CLS_QMAX` | 65,536 and 262,144 bytes |
+| `CLS_QMIN`, `CLS_QMAX` | 65,536 and 262,144 bytes (139,810 and 2,236,962 in exp_weighted_paper) |
 | `CLS_ARMIN`, `CLS_ARMAX` | 0x0208D5 (ARMAX / 64), 0x823555 (line rate) |
 | `CLS_CTRL` | 0x000545 (increase shift 5, decrease shift 4, average shift 5; each class is sampled in every eighth cycle, so the average follows the queue over 256 cycles) |
 | Weights | 0x100; weighted experiments' profiles 1 to 5 = 0x100 to 0x500 |
 
-Layout is done unit by unit, because the block's logic (98,791 standard
+Layout is done unit by unit, because the block's logic (95,055 standard
 cells) is far above 40,000 cells. Every unit is laid out at full size, since
 the table is held in macros and no unit's synthesized logic passes 40,000
 cells. The store is laid out in two partitions: the way bank
@@ -151,60 +165,81 @@ the store with the four banks placed from the bank's abstract. The target of
 every unit is every net routed, no router DRC violation, and no negative
 setup or hold slack at the slow (WC) and fast (BC) corners, at 2,604 ps, with
 port delays referred to the clock at the unit's registers (see the
-implementation document, section Constraints). Slacks are in picoseconds, measured with
-`make pnr PNR_UNITS=<unit>`.
+implementation document, section Constraints). Slacks are in picoseconds,
+measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 
-| Unit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
-|---|---|---|---|---|---|---|---|---|
-| `brc_afd_lookup` | 18,926 | 2,723.5 | +89.1 | +81.0 | +255.7 | +25.0 | 0 | met |
-| `brc_afd_sched` | 2,981 | 350.1 | +118.6 | +91.3 | +275.3 | +26.7 | 0 | met |
-| `brc_afd_meter` | 279 | 35.5 | +107.8 | +90.4 | +270.4 | +28.1 | 0 | met |
-| `brc_afd_decide` | 15,150 | 2,054.8 | +121.5 | +77.2 | +258.0 | +20.2 | 0 | met |
-| `brc_afd_counters` | 13,266 | 1,640.8 | +122.3 | +91.6 | +275.1 | +25.4 | 0 | met |
-| `brc_afd_store_bank` (way bank) | 2,567 | 54,467.2 | +164.5 | +37.1 | +294.8 | +34.2 | 0 | met |
-| `brc_afd_store` (rest) | 10,005 | 316,614.8 | +44.8 | +54.9 | +20.7 | -6.9 | 0 | missed after two attempts: 18 bank inputs (`st_s4_read`, `lk_s8_entry`) miss hold at BC by 0.4 to 6.9 ps |
-| `brc_afd_config` | | | | | | | | not finished: in detailed routing when the work stopped, with no setup violation after the clock tree |
-| `brc_afd_fairshare` | 12,764 | 1,416.5 | +83.9 | +91.5 | +260.6 | +22.6 | 0 | met |
+| Unit | Commit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `brc_afd_lookup` | b60f4be | 18,926 | 2,723.5 | +89.1 | +81.0 | +255.7 | +25.0 | 0 | met; its RTL has only been renamed since, and `make equiv` proves the renamed lookup equivalent to commit 3e65a18 |
+| `brc_afd_sched` | 0c5339f | 3,449 | 401.0 | +118.2 | +91.4 | +273.7 | +26.7 | 0 | met |
+| `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
+| `brc_afd_fairshare` | 4d285f6 | 12,770 | 1,432.4 | +93.5 | +91.5 | +262.2 | +27.6 | 0 | met |
+| `brc_afd_meter` | 618cb9d | 279 | 35.5 | +107.8 | +90.4 | +270.4 | +28.1 | 0 | met |
+| `brc_afd_config` | 618cb9d | | | | | | | | not finished: in detailed routing when the work stopped; an earlier run on the first revision of the change, with `WIN_ALLOW`, was stopped in detailed routing when that register was removed |
+| `brc_afd_counters` | 450b4e7 | 13,266 | 1,640.8 | +122.3 | +91.6 | +275.1 | +25.4 | 0 | met; RTL unchanged since |
+| `brc_afd_store_bank` (way bank) | 3e65a18 | 2,567 | 54,467.2 | +164.5 | +37.1 | +294.8 | +34.2 | 0 | met |
+| `brc_afd_store` (rest) | 107d410 | 10,005 | 316,614.8 | +44.8 | +54.9 | +20.7 | -6.9 | 0 | missed after three attempts: 18 bank inputs (`st_s4_read`, `lk_s8_entry`) miss hold at BC by 0.4 to 6.9 ps on the second; the third stopped at the hold-buffer limit after the clock tree |
 
 ## Known issues
 
 Each item is one open point and its reason.
 
-- The configuration has no finished layout (see the layout table), because
-  its run did not end within the working time. The block is therefore not a
-  release.
-- The rest of the store misses hold at the fast corner on its second and
-  last attempt (-6.9 ps, 18 way-bank inputs), because the unbuffered last
-  wires to the bank clock pins make the bank clocks later after extraction
-  than estimated. The first attempt stopped at the hold-buffer limit with
-  -258 ps when one bank's clock came 300 ps late. `syn/store_clock.tcl`
-  delays the store's register tree by two buffers so the bank clocks lead
-  it, and three buffers or buffered bank clock wires are the likely fix.
+- The rest of the store misses fast-corner hold after three attempts. Its
+  best layout, the second, misses by 6.9 ps at 18 way-bank inputs, because
+  the unbuffered last wires to the bank clock pins make the bank clocks
+  later after extraction than the repair estimated. The third attempt, with
+  a hold margin of 55 ps for that partition, stopped in the repair after the
+  clock tree at the flow's buffer limit. Buffered bank clock wires were not
+  tried. The block is therefore not a release.
+- The configuration has no finished layout on the final RTL, because its
+  run was still in detailed routing when the work stopped. The block is
+  therefore not a release on this count as well.
 - Placed-wire timing of the whole block is not run, because it needs the
   abstract of every unit. The unit budgets stand in for it.
-- The weighted target is missed with AIMD sources (`exp_weighted_aimd` 5.52%
-  on seed 2, `exp_weighted_aimd_commit` 9.47%, 8.16% and 6.78% after its
-  commit), because between QMIN and QMAX the controller holds AR above every
-  weighted share and the sources divide the excess.
-- The weighted target is missed with sources that halve their window
-  (`exp_weighted_halving` 62.4%, 108.4% and 29.6%), because the averaged
-  queue falls below QMIN after the cuts and AR climbs to 6.3 times the
-  weight-1 share, so the allotments seldom bind. The verification plan
-  (section Results) explains both misses, and `dv/tests/known_failures.txt`
-  lists the failing runs.
-- The weighted target is missed at line rate on some seeds (`exp_weighted_line`
-  10.14% on seed 32, and 14 of seeds 11 to 40 between 5.50% and 10.14% in a
-  run of `scripts/run_tests.py` outside `make test`), always by the weight-1
-  or weight-2 flow below its share. Every verdict of those runs agrees with
-  the reference model, so the miss lies in the algorithm's settings over
-  ten windows, and the cause is not analysed further.
-- The design has 98,857 cells and 13,731 flops, about twice the
+- The weighted target is missed with responsive sources. With sources that
+  halve their window (`exp_weighted_halving`) the largest deviation is
+  22.97%, 20.56% and 10.54% on seeds 1 to 3, the weight-1 flow above its
+  share and the weight-5 flow below, because the rate estimate lags the
+  sources by a window, so a flow is cut two to three times per loss window,
+  and the heavier flows are cut far below their allotments. The change of
+  the drop rule that was built against that lag, a previous-window test
+  gated by the allotment of the elapsed part of the window, made the AIMD
+  runs worse and was removed. The verification plan gives the traces and
+  causes.
+- `exp_weighted_aimd` is 14.98%, 5.12% and 5.36% from its target on seeds
+  1 to 3, where the design before the held and seen flags had 4.40%, 5.52%
+  and 3.61%. AR now stays at 1.16 times the weight-1 share on seed 1, with
+  the averaged depth between QMIN and QMAX, and the weight-1 flow takes its
+  whole allotment. `exp_weighted_aimd_commit` is 6.71%, 7.87% and 9.84% from
+  its target after the commit.
+- At the paper's proportions (`exp_weighted_paper`) no seed decides the
+  target, because the weight-5 flow has only one or two loss events in the
+  500 measured windows against the three the verification plan requires.
+  Over the span the largest deviation is 10.97%, 3.44% and 7.50% on seeds 1
+  to 3. After a commit to T_w = 2^20 under halving sources
+  (`exp_weighted_halving_commit`) the eighth window is 78.6% to 83.9% from
+  the target. The traces of the first revision of the drop rule showed a
+  window of 2^20 cycles spanning about fifteen sawtooth cycles of the
+  weight-1 flow, so that R and C stop following its rate. The final design
+  was not traced in these two experiments.
+- The spans of the halving experiments, fixed before their first runs from
+  a sawtooth model, are too short. The batch standard deviation of the
+  weight-1 flow is 2.2% to 3.0% over the span of `exp_weighted_halving`
+  against the 0.07% predicted, so three deviations do not fit inside the 5%
+  tolerance. The settings were not changed after the result.
+- `exp_sixteen` has an efficiency of 0.9538, just above its target of 0.95
+  (0.9891 before the held and seen flags), because AR rises below QMIN only
+  while a flow is above its whole-window allotment.
+- A flow held only by a floor that no AR can reach keeps AR rising below
+  QMIN, and a flow dropped only on a stale R does not hold AR. Both are
+  stated in the interface specification and not fixed.
+- The configuration's cell count in `make synth` changes by up to 4,000
+  cells with the order of the objects in the netlist that ABC's speed script
+  maps (31,514 cells now, 35,893 before). The area script would keep it
+  steady but change every laid-out unit, so it is not used.
+- The design has 95,121 cells and 13,851 flops, about twice the
   architecture's estimate, because the configuration banks with their active
   copies, the drop decision and the counters are held in flops.
-- The configuration grew by 3,984 cells in `make synth` when its class
-  profiles and new window shift were registered, although a plain Yosys
-  synthesis of the unit grows by 3 cells. The cause in the flow's mapping is
-  not found.
 - No gate-level simulation with back-annotated delays is run. The gate tests
   use the netlist before placement with zero-delay cells, and the netlist
   case starts the macros from a seeded pattern.
@@ -224,20 +259,23 @@ Each item is one open point and its reason.
   line points.
 - Mutants M08 and M58 are waived, not proved. The eqy proof of M08 ended
   undecided (a Yosys equivalence proof passes), and M58 is equal only over
-  the scheduler and the lookup together, which the runner cannot prove. That
-  eqy run is described in the mutant README, and its wrapper is not
-  committed.
+  the scheduler and the lookup together, which the runner cannot prove. The
+  match patterns of that eqy run follow the renamed signals, and the run
+  was not repeated on them.
 - Rows M01 to M50 of the mutant table repeat their draw only with
   `--source yes`, because they were drawn with the older pool and random
   source.
-- The registered profile read and the shared-record writes have no mutant,
-  because no operator of the draw's fixed list applies to their lines.
+- The registered profile read, the shared-record writes and the LFSR leap
+  have no mutant, because no operator of the draw's fixed list applies to
+  their lines.
 - The entry, row, rate, operation and result widths are defined twice, as
   macros for the ANSI port headers and from their fields in the localparam
   files, and only lint ties the two together.
-- Some internal signals of the lookup, update, scheduler and drop decision
-  have short names or no unit prefix. They were left unchanged so that the
-  laid-out units keep their RTL.
-- `make ci` runs longer than the half hour aimed at (6,132 s in `.ci/run` on
-  four cores, beside three layouts), because its mutant stage runs every row
-  of the table.
+- The rate rollover and hash modules of the lookup unit keep some short
+  internal names (`same`, `next`, `lk_r_s2`), which the renaming of the
+  lookup did not cover.
+- `make ci` is not shown to run within the half hour aimed at. Its only run
+  in `.ci/run` from a clean clone, on commit 616f97c, ran beside three
+  layouts and the gate-level runs on the same eight cores, and its mutant
+  stage failed on rows M75, M77 and M83, which were fixed afterwards and run
+  again alone.
