@@ -72,7 +72,10 @@ $(BUILD)/sim/e%/V$(TB_TOP): $(TB_DEPS)
 		-Mdir $(BUILD)/sim/e$* -f $(TB_F) -o V$(TB_TOP) > $(BUILD)/sim/e$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/sim/e$*/build.log; exit 1)
 
-test: test-unit test-top
+# the unit tests and the two testbench builds run side by side
+test:
+	$(MAKE) --no-print-directory -j3 test-unit $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
+	$(MAKE) --no-print-directory test-top
 
 test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
 	$(PYTHON) scripts/run_tests.py --list $(TEST_LISTS) --build $(BUILD)/sim --out $(BUILD)/runs
@@ -96,17 +99,27 @@ $(BUILD)/cov/e%/V$(TB_TOP): $(TB_DEPS)
 		-Mdir $(BUILD)/cov/e$* -f $(TB_F) -o V$(TB_TOP) > $(BUILD)/cov/e$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/cov/e$*/build.log; exit 1)
 
-coverage: $(BUILD)/cov/e12/V$(TB_TOP) $(BUILD)/cov/e6/V$(TB_TOP)
-	$(PYTHON) scripts/coverage.py --lists $(TEST_LISTS) \
+# The experiments (exp_*) are left out of the coverage runs, because they take half the simulated
+# cycles and reach no line, branch or cover point that the other tests miss. make test runs them.
+COV_SKIP := exp_
+
+coverage:
+	$(MAKE) --no-print-directory -j2 $(BUILD)/cov/e12/V$(TB_TOP) $(BUILD)/cov/e6/V$(TB_TOP)
+	$(PYTHON) scripts/coverage.py --lists $(TEST_LISTS) --skip $(COV_SKIP) \
 		--build $(BUILD)/cov --out $(BUILD)/cov/runs --data $(BUILD)/cov/data --jobs $(JOBS)
 
 FORMAL := brc_fifo brc_afd_sched brc_afd_store brc_afd_fwd
+.PHONY: $(addprefix formal-,$(FORMAL))
 
+# the proofs run side by side, each with its own tasks in parallel
 formal:
+	$(MAKE) --no-print-directory -j$(words $(FORMAL)) $(addprefix formal-,$(FORMAL))
+
+formal-%:
 	mkdir -p $(BUILD)/formal
-	for proof in $(FORMAL); do \
-		sby -f formal/$$proof.sby --prefix $(BUILD)/formal/$$proof || exit 1; \
-	done
+	sby -f formal/$*.sby --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1 \
+		|| (tail -40 $(BUILD)/formal/$*.log; echo "proof $* failed"; exit 1)
+	grep -h "DONE (PASS" $(BUILD)/formal/$*.log
 
 # The lookup and its submodules are proved sequentially equivalent after
 # synthesis to their sources at EQUIV_REV, the last commit before their
@@ -230,7 +243,8 @@ gates: $(GATE_NETLIST) $(BUILD)/sim/e12/V$(TB_TOP)
 		exit $$status
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --ci --jobs 2 --parallel 4
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --ci --jobs 1 \
+		--parallel $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -21,15 +21,21 @@ def run_lists(args):
         shutil.rmtree(args.data)
     args.data.mkdir(parents=True)
     runs, lines = [], []
+    skipped = 0
     for path in args.lists:
         for line in path.read_text().splitlines():
             line = line.split("#", 1)[0].strip()
             if not line:
                 continue
             name, epoch, seed = line.split()[:3]
+            if any(name.startswith(prefix) for prefix in args.skip):
+                skipped += 1
+                continue
             tag = f"{name}_s{seed}_e{epoch}"
             runs.append(tag)
             lines.append(f"{line} +verilator+coverage+file+{args.data / (tag + '.dat')}")
+    if skipped:
+        print(f"coverage: {skipped} runs named {', '.join(p + '*' for p in args.skip)} left out")
     merged_list = args.data / "runs.txt"
     merged_list.write_text("\n".join(lines) + "\n")
     cmd = [sys.executable, str(ROOT / "scripts/run_tests.py"), "--list", str(merged_list),
@@ -117,6 +123,7 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, default=ROOT / "dv/coverage/exclusions.txt")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--skip", nargs="*", default=[], help="leave out the runs of tests whose names start so")
     args = parser.parse_args()
 
     errors = run_lists(args) if args.lists else []

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import csv
 import hashlib
+import os
 import pathlib
 import re
 import shutil
@@ -225,13 +226,25 @@ def prepare(work, source):
     (work / "dv").symlink_to(source / "dv")
 
 
-def build_sim(work, epoch, args):
+def build_env(args):
+    """Compiler cache shared by the baseline and every mutant of the run, where ccache is installed."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = str(args.build / "ccache")
+    return env
+
+
+def build_sim(work, epoch, args, jobs=None):
+    # small output files, each compiled alone, so that a mutant recompiles only the few files its line
+    # reaches and takes every other object from the cache
     build = subprocess.run(["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM",
                             "--x-initial", "unique", "--x-assign", "unique", "-Irtl/include",
                             f"-DAFD_TB_EPOCH_W={epoch}", "--top-module", "brc_afd_tb",
-                            "-Mdir", "obj", "-f", "dv/tb/brc_afd_tb.f", "-o", "sim", "-j", str(args.jobs),
+                            "-Mdir", "obj", "-f", "dv/tb/brc_afd_tb.f", "-o", "sim", "-j", str(jobs or args.jobs),
+                            "--output-split", "3000", "--output-split-cfuncs", "300", "--output-groups", "0",
                             "-CFLAGS", "-O1"],
-                           cwd=work, capture_output=True, text=True)
+                           cwd=work, capture_output=True, text=True, env=build_env(args))
     (work / "build.log").write_text(build.stdout + build.stderr)
     return build.returncode == 0
 
@@ -265,17 +278,19 @@ def run_one(row, args):
 
 def baseline(rows, args):
     """Run every test of the rows on the unchanged design, which must pass them all."""
-    pairs = {split_test(r["test"]) for r in rows}
-    failed = []
-    for epoch in sorted({e for _, e in pairs}):
-        work = args.build / f"baseline_e{epoch}"
-        prepare(work, args.snapshot)
-        if not build_sim(work, epoch, args):
-            return [f"build of EPOCH_W {epoch}"]
-        for test in sorted(t for t, e in pairs if e == epoch):
-            if test_fails(work, test, work / f"{test}.log") is not False:
-                failed.append(f"{test} at EPOCH_W {epoch}")
-    return failed
+    pairs = sorted({split_test(r["test"]) for r in rows})
+    epochs = sorted({e for _, e in pairs})
+    works = {epoch: args.build / f"baseline_e{epoch}" for epoch in epochs}
+    for epoch in epochs:
+        prepare(works[epoch], args.snapshot)
+    slots = max(1, args.jobs * args.parallel // len(epochs))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(epochs)) as pool:
+        built = dict(zip(epochs, pool.map(lambda e: build_sim(works[e], e, args, slots), epochs)))
+    if not all(built.values()):
+        return [f"build of EPOCH_W {e}" for e in epochs if not built[e]]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs * args.parallel) as pool:
+        results = list(pool.map(lambda p: test_fails(works[p[1]], p[0], works[p[1]] / f"{p[0]}.log"), pairs))
+    return [f"{test} at EPOCH_W {epoch}" for (test, epoch), fails in zip(pairs, results) if fails is not False]
 
 
 EQY_TEMPLATE = """[gold]
