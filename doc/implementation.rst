@@ -253,9 +253,10 @@ layout. The lookup row is the layout of its RTL before its internal signals
 were renamed. ``make equiv`` synthesizes the lookup with its submodules from
 the current sources and from commit 3e65a18 and proves the two netlists
 equivalent with ``yosys-abc dsec``, so that layout is kept. The flow's own
-netlist of the renamed lookup has 14,772 cells against 14,730 before,
-because ABC's mapping depends on the order of names, as described for the
-configuration above.
+netlist of the lookup had 14,772 cells after the renaming of its own signals
+against 14,730 before, because ABC's mapping depends on the order of names,
+as described for the configuration above. The flow has not synthesized the
+lookup again since the signals of its hash and rollover modules were renamed.
 
 The first layout of the rest of the store stopped in clock-tree synthesis.
 Hold repair reached the flow's buffer limit with -258.3 ps left at the way

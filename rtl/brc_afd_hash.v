@@ -16,53 +16,55 @@ module brc_afd_hash #(
   `include "brc_afd_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam HALF_W = AFD_SIG_W / 2;
-  localparam ROT_A = 7;
-  localparam ROT_B = 19;
-  localparam ROT_C = 3;
-  localparam ROT_D = 13;
+  localparam LK_HALF_W = AFD_SIG_W / 2;
+  localparam LK_ROTATE_A = 7;
+  localparam LK_ROTATE_B = 19;
+  localparam LK_ROTATE_C = 3;
+  localparam LK_ROTATE_D = 13;
 
-  reg  [HALF_W-1:0] lk_r1_s2;
-  reg  [HALF_W-1:0] lk_r_s2;
-  wire [HALF_W-1:0] lk_r1_s1;
-  wire [HALF_W-1:0] lk_r2_s2;
+  reg  [LK_HALF_W-1:0] lk_round_one_s2;
+  reg  [LK_HALF_W-1:0] lk_sig_low_s2;
+  wire [LK_HALF_W-1:0] lk_round_one_s1;
+  wire [LK_HALF_W-1:0] lk_round_two_s2;
 
-  function [HALF_W-1:0] mix;
-    input [HALF_W-1:0] x;
+  function [LK_HALF_W-1:0] lk_mix;
+    input [LK_HALF_W-1:0] word;
     begin
-      mix = x ^ {x[HALF_W-ROT_A-1:0], x[HALF_W-1:HALF_W-ROT_A]}
-          ^ {x[HALF_W-ROT_B-1:0], x[HALF_W-1:HALF_W-ROT_B]}
-          ^ ({x[HALF_W-ROT_C-1:0], x[HALF_W-1:HALF_W-ROT_C]}
-          & {x[HALF_W-ROT_D-1:0], x[HALF_W-1:HALF_W-ROT_D]});
+      lk_mix = word ^ {word[LK_HALF_W-LK_ROTATE_A-1:0], word[LK_HALF_W-1:LK_HALF_W-LK_ROTATE_A]}
+          ^ {word[LK_HALF_W-LK_ROTATE_B-1:0], word[LK_HALF_W-1:LK_HALF_W-LK_ROTATE_B]}
+          ^ ({word[LK_HALF_W-LK_ROTATE_C-1:0], word[LK_HALF_W-1:LK_HALF_W-LK_ROTATE_C]}
+          & {word[LK_HALF_W-LK_ROTATE_D-1:0], word[LK_HALF_W-1:LK_HALF_W-LK_ROTATE_D]});
     end
   endfunction
 
   // round one
-  assign lk_r1_s1 = lk_s1_sig[AFD_SIG_W-1:HALF_W] ^ mix(
-      lk_s1_sig[HALF_W-1:0] + cfg_hash_key[HALF_W-1:0]
+  assign lk_round_one_s1 = lk_s1_sig[AFD_SIG_W-1:LK_HALF_W] ^ lk_mix(
+      lk_s1_sig[LK_HALF_W-1:0] + cfg_hash_key[LK_HALF_W-1:0]
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk_r1_s2 <= {HALF_W{1'b0}};
-      lk_r_s2  <= {HALF_W{1'b0}};
+      lk_round_one_s2 <= {LK_HALF_W{1'b0}};
+      lk_sig_low_s2   <= {LK_HALF_W{1'b0}};
     end else begin
-      lk_r1_s2 <= lk_r1_s1;
-      lk_r_s2  <= lk_s1_sig[HALF_W-1:0];
+      lk_round_one_s2 <= lk_round_one_s1;
+      lk_sig_low_s2   <= lk_s1_sig[LK_HALF_W-1:0];
     end
   end
 
   // round two
-  assign lk_r2_s2 = lk_r_s2 ^ mix(lk_r1_s2 + cfg_hash_key[AFD_SIG_W-1:HALF_W]);
+  assign lk_round_two_s2 = lk_sig_low_s2 ^ lk_mix(
+      lk_round_one_s2 + cfg_hash_key[AFD_SIG_W-1:LK_HALF_W]
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_s3_hset <= {AFD_SET_W{1'b0}};
       lk_s3_htag <= {AFD_TAG_W{1'b0}};
     end else begin
-      lk_s3_hset <= lk_r2_s2[AFD_SET_W-1:0] ^ lk_r2_s2[2*AFD_SET_W-1:AFD_SET_W]
-          ^ lk_r1_s2[HALF_W-1:HALF_W-AFD_SET_W];
-      lk_s3_htag <= {lk_r1_s2, lk_r2_s2[HALF_W-1:AFD_SET_W]};
+      lk_s3_hset <= lk_round_two_s2[AFD_SET_W-1:0] ^ lk_round_two_s2[2*AFD_SET_W-1:AFD_SET_W]
+          ^ lk_round_one_s2[LK_HALF_W-1:LK_HALF_W-AFD_SET_W];
+      lk_s3_htag <= {lk_round_one_s2, lk_round_two_s2[LK_HALF_W-1:AFD_SET_W]};
     end
   end
 

@@ -14,23 +14,26 @@ module brc_afd_meter_roll #(
   `include "brc_afd_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [EPOCH_W-1:0] EPOCH_ONE = 1;
+  localparam [EPOCH_W-1:0] LK_EPOCH_ONE = 1;
 
-  wire [EPOCH_W-1:0] epoch_in = lk_s7_rate[AFD_R_EPOCH+:EPOCH_W];
-  wire [AFD_CNT_W-1:0] ct_in = lk_s7_rate[AFD_R_CT+:AFD_CNT_W];
-  wire [AFD_CNT_W-1:0] cprev_in = lk_s7_rate[AFD_R_CPREV+:AFD_CNT_W];
+  wire [EPOCH_W-1:0] lk_record_epoch_s7 = lk_s7_rate[AFD_R_EPOCH+:EPOCH_W];
+  wire [AFD_CNT_W-1:0] lk_record_ct_s7 = lk_s7_rate[AFD_R_CT+:AFD_CNT_W];
+  wire [AFD_CNT_W-1:0] lk_record_cprev_s7 = lk_s7_rate[AFD_R_CPREV+:AFD_CNT_W];
 
   // epoch distance 0, 1 or more
-  wire same = epoch_in == lk_s7_epoch;
-  wire next = epoch_in == lk_s7_epoch - EPOCH_ONE;
+  wire lk_distance_zero_s7 = lk_record_epoch_s7 == lk_s7_epoch;
+  wire lk_distance_one_s7 = lk_record_epoch_s7 == lk_s7_epoch - LK_EPOCH_ONE;
 
   // saturating add
-  wire [AFD_CNT_W:0] len_ext = {{(AFD_CNT_W + 1 - AFD_LEN_W) {1'b0}}, lk_s7_len};
-  wire [AFD_CNT_W:0] sum = {1'b0, ct_in} + len_ext;
-  wire [AFD_CNT_W-1:0] ct_sat = sum[AFD_CNT_W] ? AFD_CNT_MAX : sum[AFD_CNT_W-1:0];
+  wire [AFD_CNT_W:0] lk_extended_len_s7 = {{(AFD_CNT_W + 1 - AFD_LEN_W) {1'b0}}, lk_s7_len};
+  wire [AFD_CNT_W:0] lk_sum_s7 = {1'b0, lk_record_ct_s7} + lk_extended_len_s7;
+  wire [AFD_CNT_W-1:0] lk_ct_saturated_s7
+      = lk_sum_s7[AFD_CNT_W] ? AFD_CNT_MAX : lk_sum_s7[AFD_CNT_W-1:0];
 
   assign mtr_s7_rate[AFD_R_EPOCH+:EPOCH_W] = lk_s7_epoch;
-  assign mtr_s7_rate[AFD_R_CT+:AFD_CNT_W] = same ? ct_sat : len_ext[AFD_CNT_W-1:0];
-  assign mtr_s7_rate[AFD_R_CPREV+:AFD_CNT_W] = same ? cprev_in : (next ? ct_in : {AFD_CNT_W{1'b0}});
+  assign mtr_s7_rate[AFD_R_CT+:AFD_CNT_W] = lk_distance_zero_s7 ? lk_ct_saturated_s7
+      : lk_extended_len_s7[AFD_CNT_W-1:0];
+  assign mtr_s7_rate[AFD_R_CPREV+:AFD_CNT_W] = lk_distance_zero_s7 ? lk_record_cprev_s7
+      : (lk_distance_one_s7 ? lk_record_ct_s7 : {AFD_CNT_W{1'b0}});
 
 endmodule

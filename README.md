@@ -271,9 +271,6 @@ Each item is one open point and its reason.
 - The entry, row, rate, operation and result widths are defined twice, as
   macros for the ANSI port headers and from their fields in the localparam
   files, and only lint ties the two together.
-- The rate rollover and hash modules of the lookup unit keep some short
-  internal names (`same`, `next`, `lk_r_s2`), which the renaming of the
-  lookup did not cover.
 - `make ci` is not shown to run within the half hour aimed at. Its only run
   in `.ci/run` from a clean clone, on commit 616f97c, ran beside three
   layouts and the gate-level runs on the same eight cores, and its mutant
