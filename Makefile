@@ -31,7 +31,7 @@ VL_SIM_FLAGS := --binary --timing --assert -Wall $(LINT_WAIVERS) -Wno-fatal \
 	--x-initial unique --x-assign unique -Irtl/include -j $(JOBS) \
 	-CFLAGS -O1
 
-.PHONY: all ci lint elab test test-unit test-top experiments coverage formal equiv synth pnr gates gate-case mutants clean
+.PHONY: all ci lint elab test test-unit test-top xdepth experiments coverage formal equiv synth pnr gates gate-case mutants clean
 
 all: ci
 
@@ -72,9 +72,9 @@ $(BUILD)/sim/e%/V$(TB_TOP): $(TB_DEPS)
 		-Mdir $(BUILD)/sim/e$* -f $(TB_F) -o V$(TB_TOP) > $(BUILD)/sim/e$*/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/sim/e$*/build.log; exit 1)
 
-# the unit tests and the two testbench builds run side by side
+# the unit tests, the X-start test and the two testbench builds run side by side
 test:
-	$(MAKE) --no-print-directory -j3 test-unit $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
+	$(MAKE) --no-print-directory -j4 test-unit xdepth $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
 	$(MAKE) --no-print-directory test-top
 
 test-top: $(BUILD)/sim/e12/V$(TB_TOP) $(BUILD)/sim/e6/V$(TB_TOP)
@@ -121,28 +121,37 @@ formal-%:
 		|| (tail -40 $(BUILD)/formal/$*.log; echo "proof $* failed"; exit 1)
 	grep -h "DONE (PASS" $(BUILD)/formal/$*.log
 
-# The lookup and its submodules are proved sequentially equivalent after
-# synthesis to their sources at EQUIV_REV, the last commit before their
-# signals were renamed, whose lookup was laid out. Both sides read the
-# current include files.
-EQUIV_REV ?= 3e65a18
-EQUIV_SRCS := rtl/brc_afd_hash.v rtl/brc_afd_meter_roll.v rtl/brc_afd_update.v rtl/brc_afd_lookup.v
+# A unit whose RTL changed since its layout without a change of function keeps
+# that layout when its synthesized logic is proved sequentially equivalent to
+# the laid-out sources, by yosys-abc dsec. Each proof names the unit, the
+# commit of its layout and its sources. Both sides read the current include
+# files.
+EQUIV_PROOFS := lookup fairshare
+EQUIV_lookup_TOP := brc_afd_lookup
+EQUIV_lookup_REV := 3e65a18
+EQUIV_lookup_SRCS := rtl/brc_afd_hash.v rtl/brc_afd_meter_roll.v rtl/brc_afd_update.v rtl/brc_afd_lookup.v
+EQUIV_fairshare_TOP := brc_afd_fairshare
+EQUIV_fairshare_REV := 4d285f6
+EQUIV_fairshare_SRCS := rtl/brc_afd_fairshare.v
 YOSYS_ABC ?= yosys-abc
+.PHONY: $(addprefix equiv-,$(EQUIV_PROOFS))
 
-equiv:
-	rm -rf $(BUILD)/equiv
-	mkdir -p $(BUILD)/equiv/gold/rtl
-	for source in $(EQUIV_SRCS); do \
-		git show $(EQUIV_REV):$$source > $(BUILD)/equiv/gold/$$source || exit 1; \
+equiv: $(addprefix equiv-,$(EQUIV_PROOFS))
+
+equiv-%:
+	rm -rf $(BUILD)/equiv/$*
+	mkdir -p $(BUILD)/equiv/$*/gold/rtl
+	for source in $(EQUIV_$*_SRCS); do \
+		git show $(EQUIV_$*_REV):$$source > $(BUILD)/equiv/$*/gold/$$source || exit 1; \
 	done
-	EQUIV_OUT=$(abspath $(BUILD)/equiv) EQUIV_GATE="$(abspath $(EQUIV_SRCS))" \
-		EQUIV_GOLD="$(addprefix $(abspath $(BUILD)/equiv/gold)/,$(EQUIV_SRCS))" \
-		TMPDIR=/tmp $(YOSYS) -l $(BUILD)/equiv/synth.log -c scripts/equiv.tcl > /dev/null \
-		|| (tail -20 $(BUILD)/equiv/synth.log; exit 1)
-	cd $(BUILD)/equiv && for side in gold gate; do grep -E '^(input|output) ' $$side.map > $$side.ports; done
-	cmp $(BUILD)/equiv/gold.ports $(BUILD)/equiv/gate.ports
-	cd $(BUILD)/equiv && $(YOSYS_ABC) -c "dsec -v gold.aig gate.aig" | tee dsec.log
-	grep -q "^Networks are equivalent" $(BUILD)/equiv/dsec.log
+	EQUIV_OUT=$(abspath $(BUILD)/equiv/$*) EQUIV_TOP=$(EQUIV_$*_TOP) EQUIV_GATE="$(abspath $(EQUIV_$*_SRCS))" \
+		EQUIV_GOLD="$(addprefix $(abspath $(BUILD)/equiv/$*/gold)/,$(EQUIV_$*_SRCS))" \
+		TMPDIR=/tmp $(YOSYS) -l $(BUILD)/equiv/$*/synth.log -c scripts/equiv.tcl > /dev/null \
+		|| (tail -20 $(BUILD)/equiv/$*/synth.log; exit 1)
+	cd $(BUILD)/equiv/$* && for side in gold gate; do grep -E '^(input|output) ' $$side.map > $$side.ports; done
+	cmp $(BUILD)/equiv/$*/gold.ports $(BUILD)/equiv/$*/gate.ports
+	cd $(BUILD)/equiv/$* && $(YOSYS_ABC) -c "dsec -v gold.aig gate.aig" | tee dsec.log
+	grep -q "^Networks are equivalent" $(BUILD)/equiv/$*/dsec.log
 
 synth:
 	mkdir -p $(BUILD)/syn
@@ -230,17 +239,29 @@ gates: $(GATE_NETLIST) $(BUILD)/sim/e12/V$(TB_TOP)
 		CASE="+stim=$(abspath $(GATE_CASE))_stim.txt +expect=$(abspath $(GATE_CASE))_expect.txt +macro_seed=1"; \
 		vvp -n rtl.vvp $$CASE > rtl_case.log 2>&1; \
 		vvp -n rtl.vvp +xstart > rtl_xstart.log 2>&1; \
+		vvp -n rtl.vvp +xdepth > rtl_xdepth.log 2>&1; \
 		(/usr/bin/time -f "run time %e s" timeout $(GATE_LIMIT) vvp -n netlist.vvp $$CASE \
 			> netlist_case.log 2>&1 & \
 		/usr/bin/time -f "run time %e s" timeout $(GATE_LIMIT) vvp -n netlist.vvp +xstart \
 			> netlist_xstart.log 2>&1 & \
+		/usr/bin/time -f "run time %e s" timeout $(GATE_LIMIT) vvp -n netlist.vvp +xdepth \
+			> netlist_xdepth.log 2>&1 & \
 		wait); \
 		status=0; \
-		for run in rtl_case rtl_xstart netlist_case netlist_xstart; do \
+		for run in rtl_case rtl_xstart rtl_xdepth netlist_case netlist_xstart netlist_xdepth; do \
 			echo "== $$run"; grep -v "^cycle " $$run.log | tail -n 12; \
 			grep -q "^GATES PASSED" $$run.log || status=1; \
 		done; \
 		exit $$status
+
+# X start of the RTL in Icarus, where an unknown value is kept apart from a known one, with
+# a queue-depth swing, traffic and an idle class (the netlist runs it in make gates)
+xdepth:
+	mkdir -p $(BUILD)/xdepth
+	iverilog -g2005 -DBRC_ASAP7_MACROS -Irtl/include -o $(BUILD)/xdepth/rtl.vvp -s brc_afd_gate_tb \
+		$(GATE_TB) $(RTL_SRCS) > $(BUILD)/xdepth/compile.log 2>&1 || (tail -20 $(BUILD)/xdepth/compile.log; exit 1)
+	cd $(BUILD)/xdepth && vvp -n rtl.vvp +xdepth > rtl_xdepth.log 2>&1; \
+		grep -v "^cycle " rtl_xdepth.log | tail -n 12; grep -q "^GATES PASSED" rtl_xdepth.log
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/mutants.tsv --build $(BUILD)/mutants --ci --jobs 1 \

@@ -30,6 +30,7 @@ module brc_afd_fairshare #(
   localparam [AFD_TUPD_W-1:0] FS_TUPD_ONE = 1;
   localparam [AFD_CLS_W-1:0] FS_CLASS_ONE = 1;
   localparam [AFD_AR_W-1:0] FS_AR_ONE = 1;
+  localparam [AFD_NUM_CLS-1:0] FS_ONE_CLASS = 1;
   localparam [AFD_AVG_FRAC-1:0] FS_FRACTION_ONES = {AFD_AVG_FRAC{1'b1}};
 
   // crossed limits settle on ARMAX, as min(max(x, ARMIN), ARMAX) does
@@ -79,15 +80,19 @@ module brc_afd_fairshare #(
     end
   end
 
+  // The class of an empty slot comes from an unreset stage, so the class decode is selected by
+  // the valid rather than shifted with it, which keeps an unknown class out of simulation.
+  wire [AFD_NUM_CLS-1:0] fs_arrived = dec_cnt_valid ? (FS_ONE_CLASS << dec_cnt_cls) :
+      {AFD_NUM_CLS{1'b0}};
+
   // held flags, cleared by the step, and traffic seen in this or the last window
-  reg  [AFD_NUM_CLS-1:0] fs_held;
-  reg  [AFD_NUM_CLS-1:0] fs_seen_current;
-  reg  [AFD_NUM_CLS-1:0] fs_seen_previous;
+  reg [AFD_NUM_CLS-1:0] fs_held;
+  reg [AFD_NUM_CLS-1:0] fs_seen_current;
+  reg [AFD_NUM_CLS-1:0] fs_seen_previous;
   wire [AFD_NUM_CLS-1:0] fs_stepped = fs_visit & {AFD_NUM_CLS{fs_step}};
-  wire [AFD_NUM_CLS-1:0] fs_arrived = {{(AFD_NUM_CLS - 1) {1'b0}}, dec_cnt_valid} << dec_cnt_cls;
   wire [AFD_NUM_CLS-1:0] fs_seen_window = fs_seen_current | fs_arrived;
-  wire                   fs_held_visited = fs_held[fs_class];
-  wire                   fs_seen_visited = fs_seen_current[fs_class] | fs_seen_previous[fs_class];
+  wire fs_held_visited = fs_held[fs_class];
+  wire fs_seen_visited = fs_seen_current[fs_class] | fs_seen_previous[fs_class];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,15 +2,16 @@ yosys -import
 
 set root [file normalize [file dirname [info script]]/..]
 set out $::env(EQUIV_OUT)
+set top $::env(EQUIV_TOP)
 
 # read as the flow does, then map both sides alike
 foreach side {gold gate} {
   design -reset
-  read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top brc_afd_lookup \
+  read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $top \
     -I$root/rtl/include -D BRC_ASAP7_MACROS {*}$::env(EQUIV_[string toupper $side])
   setattr -unset init
-  hierarchy -check -top brc_afd_lookup
-  synth -flatten -noabc -top brc_afd_lookup
+  hierarchy -check -top $top
+  synth -flatten -noabc -top $top
   tee -q -o $out/$side.stat stat
 
   # The AIGER writer takes only plain flops, so the asynchronous resets are

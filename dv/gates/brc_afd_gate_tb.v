@@ -411,6 +411,145 @@ module brc_afd_gate_tb;
     end
   endtask
 
+  // X start with traffic: after the init sweep the queue depths of classes 0 and 1 are held full
+  // and then dropped to zero, so that both AR step down. Class 0 is offered a descriptor every 16
+  // cycles. Class 1 stays idle until late in the run, so its AR must rise again below QMIN, and
+  // its descriptors then take that AR. AR_STATUS of the two classes is read in turn every 500
+  // cycles.
+  localparam DEPTH_HIGH_FROM = 200;
+  localparam DEPTH_HIGH_TO = 6000;
+  localparam DEPTH_RUN = 16000;
+  localparam DEPTH_IDLE_TO = 14000;
+  localparam DEPTH_OFFER_GAP = 16;
+  localparam DEPTH_READ_GAP = 500;
+  localparam DEPTH_FLOWS = 64;
+  localparam AR_STATUS_ADDR = 12'h0c0;
+  localparam [23:0] AR_MAX_RESET = 24'h823555;
+
+  integer depth_offers;
+  integer depth_verdicts;
+  integer depth_reads;
+  integer depth_ar_low;
+  integer depth_idle_min;
+  integer depth_idle_last;
+  integer depth_unknown;
+
+  task xdepth_drive;
+    integer since;
+    begin
+      since = cycle - (t0 + INIT_VISITS);
+      rst_n = (cycle >= RESET_CYCLES);
+      if (since >= 0 && since % DEPTH_OFFER_GAP == 0 && !desc_valid) begin
+        desc_valid = 1'b1;
+        desc_sig = PROBE_SIG + ((since / DEPTH_OFFER_GAP) % DEPTH_FLOWS);
+        desc_class = (since < DEPTH_IDLE_TO) ? 3'd0 : 3'd1;
+      end
+      desc_len = PROBE_LEN;
+      vrd_ready = 1'b1;
+      q_depth = (since >= DEPTH_HIGH_FROM && since < DEPTH_HIGH_TO) ?
+          {144'd0, 24'hffffff, 24'hffffff} : 192'd0;
+      apb_psel = (since >= 0) && (since % DEPTH_READ_GAP < 2);
+      apb_penable = (since >= 0) && (since % DEPTH_READ_GAP == 1);
+      apb_pwrite = 1'b0;
+      apb_paddr = AR_STATUS_ADDR + 12'd4 * ((since / DEPTH_READ_GAP) % 2);
+      apb_pwdata = 32'd0;
+      apb_pstrb = 4'd0;
+      apb_pprot = 3'd0;
+    end
+  endtask
+
+  task xdepth_check;
+    integer since;
+    begin
+      since = cycle - (t0 + INIT_VISITS);
+      check_known("desc_ready", desc_ready);
+      check_known("vrd_valid", vrd_valid);
+      check_known("apb_pready", apb_pready);
+      check_known("apb_pslverr", apb_pslverr);
+
+      if (desc_valid && desc_ready === 1'b1) depth_offers = depth_offers + 1;
+
+      if (vrd_valid === 1'b1) begin
+        depth_verdicts = depth_verdicts + 1;
+        if (^{vrd_admit, vrd_shared, vrd_flow, vrd_class, vrd_gen} === 1'bx) begin
+          if (depth_unknown < 20)
+            $display("ERROR cycle %0d: verdict admit %b shared %b flow %h class %h gen %h", cycle,
+                     vrd_admit, vrd_shared, vrd_flow, vrd_class, vrd_gen);
+          depth_unknown = depth_unknown + 1;
+        end
+      end
+
+      if (since >= 0 && since % DEPTH_READ_GAP == 2) begin
+        depth_reads = depth_reads + 1;
+        if (apb_pready !== 1'b1 || apb_pslverr !== 1'b0 || ^apb_prdata === 1'bx) begin
+          $display("ERROR cycle %0d: AR_STATUS read returned pready %b pslverr %b data %h", cycle,
+                   apb_pready, apb_pslverr, apb_prdata);
+          depth_unknown = depth_unknown + 1;
+        end else begin
+          $display("cycle %0d: AR of class %0d %h", cycle, (since / DEPTH_READ_GAP) % 2,
+                   apb_prdata[23:0]);
+          if (apb_prdata[23:0] < AR_MAX_RESET) depth_ar_low = depth_ar_low + 1;
+          if ((since / DEPTH_READ_GAP) % 2 == 1 && since < DEPTH_IDLE_TO) begin
+            if (apb_prdata[23:0] < depth_idle_min) depth_idle_min = apb_prdata[23:0];
+            depth_idle_last = apb_prdata[23:0];
+          end
+        end
+      end else if (apb_pready === 1'b1) begin
+        $display("ERROR cycle %0d: apb_pready outside the access", cycle);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  task run_xdepth;
+    begin
+      t0 = RESET_CYCLES + 2;
+      x_errors = 0;
+      desc_valid = 1'b0;
+      desc_sig = PROBE_SIG;
+      desc_class = 3'd0;
+      depth_offers = 0;
+      depth_verdicts = 0;
+      depth_reads = 0;
+      depth_ar_low = 0;
+      depth_idle_min = AR_MAX_RESET;
+      depth_idle_last = 0;
+      depth_unknown = 0;
+
+      @(posedge clk);
+      while (cycle < t0 + INIT_VISITS + DEPTH_RUN) begin
+        #1 xdepth_drive;
+        if (cycle == 1) macro_check = 1'b1;
+        #7 xdepth_check;
+        @(posedge clk);
+        if (desc_valid && desc_ready === 1'b1) desc_valid = 1'b0;
+        cycle = cycle + 1;
+      end
+
+      $display("reset in cycles 0 to %0d, T0 = %0d, depth full from T0 + %0d to T0 + %0d", RESET_CYCLES - 1,
+               t0, INIT_VISITS + DEPTH_HIGH_FROM, INIT_VISITS + DEPTH_HIGH_TO);
+      $display("%0d descriptors accepted, %0d verdicts and %0d AR reads, AR below ARMAX in %0d reads",
+               depth_offers, depth_verdicts, depth_reads, depth_ar_low);
+      $display("control outputs unknown in %0d samples, verdicts or read data unknown in %0d",
+               x_errors, depth_unknown);
+
+      if (x_errors != 0 || depth_unknown != 0) errors = errors + 1;
+
+      // the depth swing must have moved AR, or the run says nothing about the step
+      $display("AR of the idle class fell to %h and was %h at its last idle read", depth_idle_min,
+               depth_idle_last);
+      if (depth_verdicts + LATENCY < depth_offers || depth_offers < DEPTH_RUN / DEPTH_OFFER_GAP / 2 ||
+          depth_ar_low == 0 || depth_idle_last <= depth_idle_min) begin
+        $display("ERROR the run gave %0d verdicts, AR below ARMAX in %0d reads, and the idle class",
+                 depth_verdicts, depth_ar_low);
+        $display("ERROR must end its idle span with AR above its lowest read");
+        errors = errors + 1;
+      end
+      if (errors != 0) finish_failed;
+      finish_passed;
+    end
+  endtask
+
   // waveform of the units' ports from a given cycle on, for debugging
   integer dump_from;
 
@@ -438,11 +577,13 @@ module brc_afd_gate_tb;
 
     if ($test$plusargs("xstart")) begin
       run_xstart;
+    end else if ($test$plusargs("xdepth")) begin
+      run_xdepth;
     end else if ($value$plusargs("stim=%s", stim_path) &&
                  $value$plusargs("expect=%s", expect_path)) begin
       run_case;
     end else begin
-      $display("ERROR give +xstart, or +stim=FILE and +expect=FILE");
+      $display("ERROR give +xstart, +xdepth, or +stim=FILE and +expect=FILE");
       finish_failed;
     end
   end
