@@ -773,7 +773,7 @@ All registers are 32 bits wide. "RW" registers read back what was written,
 Offset  Name                 Type Reset        Fields
 ======= ==================== ==== ============ ================================
 0x000   ID                   RO   0xAFD00100   Block identifier
-0x004   STATUS               RO   0            [0] INIT_BUSY, [1]
+0x004   STATUS               RO   0x00000001   [0] INIT_BUSY, [1]
                                                COMMIT_PENDING, [2] CMD_BUSY,
                                                [3] FLUSH_BUSY, [4]
                                                SCRUB_ACTIVE, [15:8] GEN,
