@@ -109,13 +109,13 @@ coverage:
 		--build $(BUILD)/cov --out $(BUILD)/cov/runs --data $(BUILD)/cov/data --jobs $(JOBS)
 
 FORMAL := brc_fifo brc_afd_sched brc_afd_store brc_afd_fwd
-.PHONY: $(addprefix formal-,$(FORMAL))
 
 # the proofs run side by side, each with its own tasks in parallel
 formal:
 	$(MAKE) --no-print-directory -j$(words $(FORMAL)) $(addprefix formal-,$(FORMAL))
 
-formal-%:
+# pattern targets cannot be phony, so FORCE makes them run every time
+formal-%: FORCE
 	mkdir -p $(BUILD)/formal
 	sby -f formal/$*.sby --prefix $(BUILD)/formal/$* > $(BUILD)/formal/$*.log 2>&1 \
 		|| (tail -40 $(BUILD)/formal/$*.log; echo "proof $* failed"; exit 1)
@@ -134,11 +134,10 @@ EQUIV_fairshare_TOP := brc_afd_fairshare
 EQUIV_fairshare_REV := 4d285f6
 EQUIV_fairshare_SRCS := rtl/brc_afd_fairshare.v
 YOSYS_ABC ?= yosys-abc
-.PHONY: $(addprefix equiv-,$(EQUIV_PROOFS))
 
 equiv: $(addprefix equiv-,$(EQUIV_PROOFS))
 
-equiv-%:
+equiv-%: FORCE
 	rm -rf $(BUILD)/equiv/$*
 	mkdir -p $(BUILD)/equiv/$*/gold/rtl
 	for source in $(EQUIV_$*_SRCS); do \
@@ -269,3 +268,5 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+FORCE:

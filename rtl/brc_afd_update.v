@@ -17,15 +17,15 @@ module brc_afd_update #(
     input  wire [   `AFD_TAG_W-1:0] lk_s7_tag,
     input  wire [   `AFD_ROW_W-1:0] lk_s7_view,
     input  wire [`AFD_NUM_WAYS-1:0] lk_s7_live,
-    input  wire [`AFD_NUM_WAYS-1:0] lk_s7_keq,
+    input  wire [`AFD_NUM_WAYS-1:0] lk_s7_key_equal,
     input  wire [`AFD_NUM_WAYS-1:0] lk_s7_stale,
     input  wire [  `AFD_RATE_W-1:0] lk_s7_shared,
     output wire [   `AFD_ROW_W-1:0] lk_s7_new_row,
     output wire [`AFD_NUM_WAYS-1:0] lk_s7_we,
     output wire [`AFD_NUM_WAYS-1:0] lk_s7_fresh,
-    output wire [`AFD_NUM_WAYS-1:0] lk_s7_newkey,
-    output wire                     lk_s7_sh_we,
-    output wire [  `AFD_RATE_W-1:0] lk_s7_sh_rate,
+    output wire [`AFD_NUM_WAYS-1:0] lk_s7_new_key,
+    output wire                     lk_s7_shared_we,
+    output wire [  `AFD_RATE_W-1:0] lk_s7_shared_rate,
     output wire                     lk_s7_res_shared,
     output wire [  `AFD_FLOW_W-1:0] lk_s7_res_flow,
     output wire [  `AFD_PROF_W-1:0] lk_s7_res_prof,
@@ -108,7 +108,7 @@ module brc_afd_update #(
   endgenerate
 
   // hit, free and victim
-  wire [LK_NUM_WAYS-1:0] lk_hit_first_s7 = lk_lowest(lk_s7_live & lk_s7_keq);
+  wire [LK_NUM_WAYS-1:0] lk_hit_first_s7 = lk_lowest(lk_s7_live & lk_s7_key_equal);
   wire lk_any_hit_s7 = |lk_hit_first_s7;
   wire [LK_NUM_WAYS-1:0] lk_free_first_s7 = lk_lowest(~lk_s7_live);
   wire lk_any_free_s7 = |lk_free_first_s7;
@@ -208,7 +208,7 @@ module brc_afd_update #(
     end
   endgenerate
 
-  assign lk_s7_newkey = lk_insert_s7;
+  assign lk_s7_new_key = lk_insert_s7;
 
   // shared entry
   wire lk_restart_s7 = lk_is_marker_s7 | lk_is_init_shared_s7;
@@ -218,8 +218,8 @@ module brc_afd_update #(
   assign lk_zero_rate_s7[AFD_R_CT+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
   assign lk_zero_rate_s7[AFD_R_CPREV+:AFD_CNT_W] = {AFD_CNT_W{1'b0}};
 
-  assign lk_s7_sh_we = lk_fallback_s7 | lk_restart_s7 | lk_is_scrub_shared_s7;
-  assign lk_s7_sh_rate = lk_restart_s7
+  assign lk_s7_shared_we = lk_fallback_s7 | lk_restart_s7 | lk_is_scrub_shared_s7;
+  assign lk_s7_shared_rate = lk_restart_s7
       ? lk_zero_rate_s7 : lk_rolled_s7[LK_NUM_WAYS*LK_RATE_W+:LK_RATE_W];
 
   // descriptor result

@@ -41,7 +41,7 @@ module brc_afd_cover #(
     lk_s7_live,
     lk_s7_hit,
     lk_s7_we,
-    lk_s7_newkey,
+    lk_s7_new_key,
     lk_res_s8
 );
 
@@ -92,7 +92,7 @@ module brc_afd_cover #(
   input logic [AFD_NUM_WAYS-1:0] lk_s7_live;
   input logic [AFD_NUM_WAYS-1:0] lk_s7_hit;
   input logic [AFD_NUM_WAYS-1:0] lk_s7_we;
-  input logic [AFD_NUM_WAYS-1:0] lk_s7_newkey;
+  input logic [AFD_NUM_WAYS-1:0] lk_s7_new_key;
   input logic [AFD_RS_W-1:0] lk_res_s8;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -196,7 +196,7 @@ module brc_afd_cover #(
   // flow table
   c_insert_then_hit :
   cover property (@(posedge clk) disable iff (!core_rst_n)
-      desc_s7 && |lk_s7_newkey ##1 desc_s7 && |lk_s7_hit && lk_s7_hit == $past(lk_s7_newkey) &&
+      desc_s7 && |lk_s7_new_key ##1 desc_s7 && |lk_s7_hit && lk_s7_hit == $past(lk_s7_new_key) &&
       lk_s7_set == $past(lk_s7_set) && lk_s7_tag == $past(lk_s7_tag) && lk_s7_cls == $past(lk_s7_cls));
 
   c_shared_fallback :

@@ -47,6 +47,6 @@ bind brc_afd_top brc_afd_cover #(
     .lk_s7_live      (u_lookup.u_update.lk_s7_live),
     .lk_s7_hit       (u_lookup.u_update.lk_hit_first_s7),
     .lk_s7_we        (u_lookup.u_update.lk_s7_we),
-    .lk_s7_newkey    (u_lookup.u_update.lk_s7_newkey),
+    .lk_s7_new_key    (u_lookup.u_update.lk_s7_new_key),
     .lk_res_s8       (lk_res_s8)
 );
