@@ -195,10 +195,10 @@ Running the tests
 ~~~~~~~~~~~~~~~~~
 
 ``make test`` builds the testbench twice, with ``EPOCH_W`` of 12 and of 6, and
-runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt`` and
-``dv/tests/cov_tests.txt``. Each line names a test, the epoch width
-of the build and a seed, optionally followed by plusargs. The three lists
-hold 82, 26 and 9 runs. ``make test-unit`` also runs
+runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt``,
+``dv/tests/cov_tests.txt`` and ``dv/tests/table_tests.txt``. Each line names a
+test, the epoch width of the build and a seed, optionally followed by
+plusargs. The four lists hold 82, 26, 9 and 8 runs. ``make test-unit`` also runs
 ``scripts/lfsr_check.py`` (see `LFSR and fair-share tests`_). Every run starts
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
 and writes its log and any experiment files into ``build/runs``. A test
@@ -588,6 +588,93 @@ every cover point of ``dv/coverage/brc_afd_cover.sv`` and the checkers.
 Verilator counts procedural code and conditional operators only, so
 continuous assignments without one carry no line point; toggle coverage is
 reported for them and is not gated.
+
+Flow-table tests
+----------------
+
+The tests in ``dv/tests/brc_afd_table_tests_pkg.sv`` load the flow table, the
+sweeps, reset and the flow control at the ports. They log every acceptance
+and every verdict at the ports. A count is worked out from the logged lengths
+with the rollover rule, on window indices that neither wrap nor saturate, and
+a placement is worked out by replaying the rules of the interface
+specification on a table kept by the test. A command is placed in the first
+cycle from the completion of its ``CMD_CTRL`` write in which no descriptor is
+accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Drives
+     - Checks beyond the scoreboard
+   * - ``ct_max_length``
+     - T_w = 2^14 and a descriptor of 16,383 bytes in every cycle of windows 1
+       to 6: one flow in windows 1 to 3 and 6, three flows charged to the
+       shared entry behind a set of four pinned flows in window 4, and all
+       four in turn in window 5, with a look up of the first flow in window 3
+       and in the idle window 7
+     - C and R of every verdict equal to the counts of the logged lengths and
+       below 2^28 - 1, both records peaking at exactly 2^14 x 16,383 =
+       2^28 - 2^14, one acceptance in every cycle of each window except the
+       forced slot of the first look up, ``ct`` and ``cprev`` of each look up
+       as worked from the log, with ``cprev`` at the peak
+   * - ``table_overload``
+     - six flows in every set (24,576 in all) in random classes at full load,
+       first set by set, then the sets in turn, then 30,000 descriptors of
+       which half fall in four sets that 19 commands aim at: an evicting
+       install, four pinned installs filling a set and a fifth that fails,
+       unpins, installs and a delete in that set, reads, a delete, set
+       profile and look ups. With ``+AGE=2`` the same runs at T_w = 2^14 and
+       ``AGE_LIMIT`` = 2, so that flows go stale between their visits
+     - exactly two shared verdicts per set in the first pass, and in the
+       second without aging (fewer with it), the way or shared entry of
+       every verdict and ``FAIL``, ``HIT`` and ``FLOW`` of every command equal
+       to the replay with aging, every command started in its forced slot 32
+       cycles after its write and no other forced slot
+   * - ``cmd_in_flight``
+     - look up, read, set profile, pinning install, unpin, delete and
+       evicting install on a flow of a full set, and an install of a new
+       flow, each started in a gap with a descriptor of the flow in every
+       stage from S1 to S12 and the flow sent again in the 12 cycles after
+       the gap, with lengths of 0, 1 and 16,383 bytes among others and a
+       default and shared profile of weight zero, and a look up and an unpin
+       of a pinned flow started in the first cycle of a window with the flow
+       in flight from the window before
+     - each command started in its gap, verdicts that change exactly at the
+       command because weight zero drops a descriptor exactly when its
+       counts are not both zero (so the zero-length descriptors of a
+       re-inserted flow and of a fresh shared entry are admitted), the
+       evicted flow charged to the shared entry from the next cycle, ``ct``
+       and ``cprev`` reported by every look up, read and unpin as worked
+       from the log, across the window boundary too
+   * - ``reset_midway``
+     - generation 1 at T_w = 2^14 with the static registers and the bank
+       changed, a flush sweep running, traffic at full load and the verdict
+       sink ready in 60% of cycles, then a reset in the access cycle of a
+       ``CMD_CTRL`` write, and a second reset in the setup cycle of an
+       ``LFSR_SEED`` write between a ``HASH_KEY_HI`` write and its init sweep
+       with every credit in use
+     - each interrupted access completed in T0+1, every register at its
+       reset value during the sweep, the command written across the reset
+       run on the reset ``CMD_SIG`` and ``CMD_ARG`` straight after the sweep
+       and failing, first acceptance in cycle 4,105, the pinned flow gone,
+       mark 0 after the reset and 1 after a flush, ``GEN`` and ``EPOCH`` zero,
+       statistics zero and then equal to the verdicts at the port, the seed
+       written across the second reset loaded and the key write lost, with a
+       new flow placed in way 0 of its set under the reset key
+   * - ``sink_stall``
+     - a descriptor offered in every cycle with lengths of 0, 1 and 16,383
+       bytes among others, ``vrd_ready`` low for about 8,600 cycles with a
+       snapshot, two look ups and two flushes in the stall, then high for 1
+       to 8 cycles between stalls of 200 to 2,000 cycles
+     - 32 verdicts outstanding and no acceptance in the stall, the snapshot
+       in the stall counting every accepted descriptor and later matching
+       the verdicts at the port, the command busy when read in w+8 and done
+       in w+9, each flush sweep ending 4,096 cycles after its marker with a
+       ``FLUSH`` write refused one cycle and accepted two cycles after the
+       last visit, the first acceptance two cycles after the first transfer,
+       and the counters of every class equal to the verdicts at the port
 
 Experiments
 -----------

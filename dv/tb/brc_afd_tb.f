@@ -37,6 +37,8 @@ dv/tests/brc_afd_sweep_tests_pkg.sv
 dv/tests/brc_afd_commit_tests_pkg.sv
 +define+AFD_TB_LFSR
 dv/tests/brc_afd_lfsr_tests_pkg.sv
++define+AFD_TB_TABLE
+dv/tests/brc_afd_table_tests_pkg.sv
 dv/coverage/brc_afd_cover.sv
 dv/coverage/brc_afd_cover_bind.sv
 dv/tb/brc_afd_tb.sv
