@@ -625,13 +625,16 @@ accepted.
        which half fall in four sets that 19 commands aim at: an evicting
        install, four pinned installs filling a set and a fifth that fails,
        unpins, installs and a delete in that set, reads, a delete, set
-       profile and look ups. With ``+AGE=2`` the same runs at T_w = 2^14 and
+       profile and look ups, and then a flush of class 6 under the rest of
+       the traffic. With ``+AGE=2`` the same runs at T_w = 2^14 and
        ``AGE_LIMIT`` = 2, so that flows go stale between their visits
      - exactly two shared verdicts per set in the first pass, and in the
        second without aging (fewer with it), the way or shared entry of
        every verdict and ``FAIL``, ``HIT`` and ``FLOW`` of every command equal
-       to the replay with aging, every command started in its forced slot 32
-       cycles after its write and no other forced slot
+       to the replay with aging and flush marks, flows of class 6 inserted
+       again after the marker, every command and the marker started in the
+       forced slot 32 cycles after its write and no other forced slot before
+       the flush
    * - ``cmd_in_flight``
      - look up, read, set profile, pinning install, unpin, delete and
        evicting install on a flow of a full set, and an install of a new
@@ -654,7 +657,10 @@ accepted.
        sink ready in 60% of cycles, then a reset in the access cycle of a
        ``CMD_CTRL`` write, and a second reset in the setup cycle of an
        ``LFSR_SEED`` write between a ``HASH_KEY_HI`` write and its init sweep
-       with every credit in use
+       with every credit in use. Between the resets, an install is written
+       to complete three cycles before a ``HASH_KEY_LO`` write under full
+       load, with a look up written after it and a new flow accepted in the
+       completion cycle of the key write
      - each interrupted access completed in T0+1, every register at its
        reset value during the sweep, the command written across the reset
        run on the reset ``CMD_SIG`` and ``CMD_ARG`` straight after the sweep
@@ -662,7 +668,12 @@ accepted.
        mark 0 after the reset and 1 after a flush, ``GEN`` and ``EPOCH`` zero,
        statistics zero and then equal to the verdicts at the port, the seed
        written across the second reset loaded and the key write lost, with a
-       new flow placed in way 0 of its set under the reset key
+       new flow placed in way 0 of its set under the reset key. Around the
+       key write, the install started in the cycle after the completion of
+       the key write and placed under the old key, the flow of that cycle
+       placed under the old key, the look up started after the sweep and
+       failing, descriptors accepted again 4,121 cycles after the key write,
+       and a new flow placed under the new key
    * - ``sink_stall``
      - a descriptor offered in every cycle with lengths of 0, 1 and 16,383
        bytes among others, ``vrd_ready`` low for about 8,600 cycles with a

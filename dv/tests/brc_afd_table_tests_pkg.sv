@@ -121,6 +121,9 @@ package brc_afd_table_tests_pkg;
   class table_mirror;
     bit              valid [4096][4];
     bit              pinned[4096][4];
+    bit              mark  [4096][4];
+    bit              marks [8];
+    bit              inserted;
     bit       [63:0] key   [4096][4];
     bit       [ 2:0] cls   [4096][4];
     longint unsigned last  [4096][4];
@@ -128,7 +131,9 @@ package brc_afd_table_tests_pkg;
     longint unsigned age = 0;
 
     function bit live(bit [11:0] set, int w);
-      return valid[set][w] && (pinned[set][w] || age == 0 || now - last[set][w] < age);
+      if (!valid[set][w]) return 0;
+      if (pinned[set][w]) return 1;
+      return mark[set][w] == marks[cls[set][w]] && (age == 0 || now - last[set][w] < age);
     endfunction
 
     function int hit(bit [11:0] set, bit [63:0] sig, bit [2:0] c);
@@ -146,12 +151,18 @@ package brc_afd_table_tests_pkg;
       pinned[set][w] = pin;
       key[set][w] = sig;
       cls[set][w] = c;
+      mark[set][w] = marks[c];
       last[set][w] = now;
+    endfunction
+
+    function void marker(bit [2:0] c);
+      marks[c] = !marks[c];
     endfunction
 
     // verdict way, -1 for shared
     function int descriptor(bit [11:0] set, bit [63:0] sig, bit [2:0] c);
       int w;
+      inserted = 0;
       w = hit(set, sig, c);
       if (w >= 0) begin
         last[set][w] = now;
@@ -159,6 +170,7 @@ package brc_afd_table_tests_pkg;
       end
       w = lowest_free(set);
       if (w >= 0) place(set, w, sig, c, 0);
+      inserted = w >= 0;
       return w;
     endfunction
 
@@ -178,7 +190,10 @@ package brc_afd_table_tests_pkg;
       case (op)
         TB_OP_INSTALL: begin
           if (w >= 0) begin
-            if (pin) pinned[set][w] = 1;
+            if (pin) begin
+              pinned[set][w] = 1;
+              mark[set][w] = marks[c];
+            end
           end else begin
             w = lowest_free(set);
             if (w < 0) for (int i = 3; i >= 0; i--) if (!pinned[set][i]) w = i;
@@ -188,6 +203,7 @@ package brc_afd_table_tests_pkg;
         TB_OP_UNPIN: begin
           if (w >= 0 && pinned[set][w]) begin
             pinned[set][w] = 0;
+            mark[set][w] = marks[c];
             last[set][w] = now;
           end
         end
@@ -632,6 +648,12 @@ package brc_afd_table_tests_pkg;
       longint                  s;
       int unsigned             age;
       longint unsigned         first;
+      longint unsigned         flush_w;
+      longint                  marker_at;
+      int unsigned             flushed_inserts;
+      int                      id;
+      bit                      err;
+      bit               [31:0] data;
 
       // with +AGE the windows are 2^14 cycles, so that flows not seen for AGE windows go stale
       // between their visits
@@ -718,6 +740,12 @@ package brc_afd_table_tests_pkg;
       run_command(TB_OP_LOOKUP, flows[6*cmd_sets[0]], flow_cls[6*cmd_sets[0]], 0);
       run_command(TB_OP_UNPIN, pinned[2], 3'd6, 0);
       run_command(TB_OP_INSTALL, flows[6*cmd_sets[1]+3], flow_cls[6*cmd_sets[1]+3], 1);
+
+      // class 6 flushed under the rest of pass 3; its unpinned ways are free from the marker on
+      id = env.apb_post(1, TB_FLUSH, 6);
+      apb_wait(id, err, data);
+      check(!err, "FLUSH refused");
+      flush_w = env.apb_rsp[id].complete_cycle;
       while (!list.empty()) tick();
       wait_cycles(TB_LATENCY + 10);
 
@@ -728,8 +756,11 @@ package brc_afd_table_tests_pkg;
         check(s == longint'(commands[i].w + TB_SLOT_WAIT), $sformatf(
               "command %0d written in %0d started in %0d", i, commands[i].w, s));
       end
-      check(env.n_forced == 64'(commands.size()), $sformatf(
-            "%0d forced slots for %0d commands", env.n_forced, commands.size()));
+      check(forced_in(first, flush_w) == commands.size(), $sformatf(
+            "%0d forced slots for %0d commands", forced_in(first, flush_w), commands.size()));
+      marker_at = first_idle_from(flush_w);
+      check(marker_at == longint'(flush_w + TB_SLOT_WAIT), $sformatf(
+            "flush marker written in %0d started in %0d", flush_w, marker_at));
       check(log.verdicts.size() == 2 * n_flows + 30_000, "not every descriptor has its verdict");
 
       // placement replay
@@ -759,8 +790,13 @@ package brc_afd_table_tests_pkg;
                  c, k.op, set, k.status, fail_bit, hit_bit, flow));
           c++;
         end
+        if (marker_at >= 0 && marker_at < longint'(v.at)) begin
+          mirror.marker(3'd6);
+          marker_at = -1;
+        end
         mirror.now = window_at(v.at);
         way = mirror.descriptor(set_of_sig[v.sig], v.sig, v.cls);
+        if (marker_at < 0 && mirror.inserted && v.cls == 3'd6) flushed_inserts++;
         expect_shared = way < 0;
         expect_flow = (way < 0) ? 14'(v.cls) : {2'(way), set_of_sig[v.sig]};
         if (v.shared != expect_shared || v.flow != expect_flow) begin
@@ -772,7 +808,8 @@ package brc_afd_table_tests_pkg;
         end
         if (i < 2 * n_flows && v.shared) shared_pass[i/n_flows]++;
       end
-      check(c == commands.size(), "commands left over after the last verdict");
+      check(c == commands.size() && marker_at < 0, "commands or the marker left over after the last verdict");
+      check(flushed_inserts != 0, "no flow of the flushed class inserted again after the marker");
       check(bad == 0, $sformatf("%0d verdicts against the placement rules", bad));
       check(shared_pass[0] == 2 * 4096 && (age != 0 || shared_pass[1] == 2 * 4096), $sformatf(
             "shared verdicts %0d and %0d in the first two passes, expected two per set",
@@ -1024,14 +1061,99 @@ package brc_afd_table_tests_pkg;
 
   // resets in mid-access
   class test_reset_midway extends table_test;
-    stim_table stim;
+    stim_table        stim;
+    bit        [63:0] taken[$];
 
     function new();
       super.new("reset_midway");
     endfunction
 
+    // a set that no flow of the test reaches under the key, with a new signature in it
+    function bit [63:0] sig_in_free_set(bit [63:0] key, output bit [11:0] set);
+      bit used;
+      do begin
+        set  = 12'(env.rng.below(4096));
+        used = 0;
+        foreach (stim.sigs[i]) if (set_of(key, stim.sigs[i]) == set) used = 1;
+        foreach (taken[i]) if (set_of(key, taken[i]) == set) used = 1;
+      end while (used);
+      taken.push_back(sig_for_set(key, set, 32'(env.rng.next64()), 20'(env.rng.next64())));
+      return taken[$];
+    endfunction
+
+    // the table as the spec leaves it around a key write under full load
+    task key_write_under_load();
+      bit              [63:0] key_new;
+      bit              [63:0] early;
+      bit              [63:0] last_old;
+      bit              [63:0] first_new;
+      bit              [11:0] early_set;
+      bit              [11:0] last_set;
+      bit              [11:0] new_set;
+      bit              [31:0] status;
+      bit              [31:0] data;
+      bit                     err;
+      int                     id_install;
+      int                     id_key;
+      int                     id_status;
+      int                     id_lookup;
+      longint unsigned        w0;
+      longint                 resume;
+      table_verdict_t         found[$];
+
+      key_new = {TB_KEY_RESET[63:32], 32'h2468_ace0};
+      early = sig_in_free_set(TB_KEY_RESET, early_set);
+      last_old = sig_in_free_set(TB_KEY_RESET, last_set);
+      first_new = sig_in_free_set(key_new, new_set);
+      write_expect(TB_CMD_SIG_LO, early[31:0]);
+      write_expect(TB_CMD_SIG_HI, early[63:32]);
+      write_expect(TB_CMD_ARG, 32'h0000_0005);
+
+      // install written in w0 and the key in w0+3; the install waits for the first free slot in
+      // w0+4 and uses the old key, and a look up written after the key waits for the sweep
+      stim.quiet_lead = 0;
+      tick();
+      w0 = env.tcycle + 20;
+      stim.at(w0 + 3, last_old, 3'd5, 14'd100);
+      id_install = post_write_at(w0, TB_CMD_CTRL, {29'b0, TB_OP_INSTALL});
+      id_key = post_write_at(w0 + 3, TB_HASH_KEY_LO, key_new[31:0]);
+      id_status = env.apb_post(0, TB_CMD_STATUS, 0, 4'hf, longint'(w0) + 12);
+      id_lookup = env.apb_post(1, TB_CMD_CTRL, {29'b0, TB_OP_LOOKUP}, 4'hf, longint'(w0) + 15);
+      apb_wait(id_install, err, data);
+      check(!err, "install before the key write refused");
+      apb_wait(id_key, err, data);
+      check(!err, "key write refused");
+      apb_wait(id_status, err, status);
+      check(status[1] && !status[2] && !status[3] && status[29:16] == {2'd0, early_set}, $sformatf(
+            "install before the key write: status 0x%08h, expected way 0 of set %0d", status, early_set));
+      apb_wait(id_lookup, err, data);
+      check(!err && env.apb_rsp[id_lookup].complete_cycle == w0 + 17, "look up after the key write not taken");
+      check(first_idle_from(w0) == longint'(w0) + 4, $sformatf(
+            "install before the key write started in %0d, expected %0d", first_idle_from(w0), w0 + 4));
+
+      // sweep from w0+19 to w0+4122, the look up in w0+4123, descriptors from w0+4124
+      wait_until(w0 + 4124 + TB_LATENCY + 4);
+      read_reg(TB_CMD_STATUS, status);
+      check(status[1] && status[2], $sformatf("look up after the key sweep: status 0x%08h, expected a failure", status));
+      resume = -1;
+      foreach (log.accepted[i])
+      if (log.accepted[i].at > w0 + 3 && resume < 0) resume = longint'(log.accepted[i].at);
+      check(resume == longint'(w0) + 4124, $sformatf("first acceptance after the key write in %0d, expected %0d",
+                                                    resume, w0 + 4124));
+      verdicts_in(last_old, 3'd5, w0 + 3, w0 + 3, found);
+      check(found.size() == 1 && !found[0].shared && found[0].flow == {2'd0, last_set},
+            "descriptor accepted in the key write's completion cycle not placed under the old key");
+      stim.quiet_lead = 40;
+      stim.at(env.tcycle + 60, first_new, 3'd5, 14'd100);
+      wait_cycles(60 + TB_LATENCY + 4);
+      verdicts_in(first_new, 3'd5, w0 + 4124, env.tcycle, found);
+      check(found.size() == 1 && !found[0].shared && found[0].flow == {2'd0, new_set},
+            "new flow after the key sweep not placed under the new key");
+      read_expect(TB_HASH_KEY_LO, key_new[31:0]);
+    endtask
+
     virtual function longint unsigned budget();
-      return 120_000;
+      return 130_000;
     endfunction
 
     // the access is set up in t+3; reset is low from cycle t+3+phase for three cycles
@@ -1165,6 +1287,9 @@ package brc_afd_table_tests_pkg;
       snapshot(3'd2, w, snap);
       wait_until(w + TB_LATENCY + 2);
       check_snapshot(3'd2, w, snap, "after the first reset");
+      taken.push_back(fresh[0]);
+      taken.push_back(fresh[1]);
+      key_write_under_load();
 
       // reset before the key sweep
       env.sink.mode = RDY_NEVER;
