@@ -686,6 +686,19 @@ accepted.
        ``FLUSH`` write refused one cycle and accepted two cycles after the
        last visit, the first acceptance two cycles after the first transfer,
        and the counters of every class equal to the verdicts at the port
+   * - ``sweep_in_flight``
+     - a flush of class 3 with idle slots and descriptors in every other
+       cycle around the visits of two sets, where the flushed unpinned flow
+       comes back one cycle before the visit and the pinned flow of the
+       class is updated one cycle after it, and the other way round in the
+       second set; then ``SCRUB_CFG`` = 4, ``AGE_LIMIT`` = 4 and T_w = 2^14
+       with the same pattern for a stale flow and a pinned flow around two
+       scrub visits of the pass of epoch 16
+     - every visit in the planned cycle between the two descriptors, the
+       returning flows placed in way 0 with counts from their return, the
+       pinned flows with every count and, after the flush, the new mark,
+       and the other flows of the sets in their ways with every count, all
+       read back by look up and worked from the log
 
 Experiments
 -----------

@@ -1435,12 +1435,215 @@ package brc_afd_table_tests_pkg;
     endtask
   endclass
 
+  // flush and scrub visits one cycle before and after descriptors of the set they visit
+  class test_sweep_in_flight extends table_test;
+    stim_table stim;
+
+    function new();
+      super.new("sweep_in_flight");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 330_000;
+    endfunction
+
+    // a sweep whose first slot is from visits set k in the (k+1)-th cycle without an acceptance
+    function longint visit_of(longint unsigned from, int k);
+      int n;
+      n = 0;
+      for (longint unsigned t = from; t <= env.tcycle; t++) begin
+        if (!log.accepted_at.exists(t)) begin
+          if (n == k) return longint'(t);
+          n++;
+        end
+      end
+      return -1;
+    endfunction
+
+    // descriptors in every other cycle from x, so that the visit of set k lands in x+13 between the
+    // seventh and eighth of them
+    function void block(longint unsigned x, bit [63:0] sigs[$], bit [2:0] classes[$]);
+      foreach (sigs[i]) stim.at(x + 64'(2 * i), sigs[i], classes[i], stim.pick_len());
+    endfunction
+
+    // two blocks for sets k1 < k2 of a sweep whose first slot is from; returns the two visit cycles
+    function void plan_blocks(longint unsigned from, int k1, int k2, bit [63:0] sigs1[$],
+                              bit [2:0] classes1[$], bit [63:0] sigs2[$], bit [2:0] classes2[$],
+                              output longint unsigned visit1, output longint unsigned visit2);
+      longint unsigned x1;
+      longint unsigned x2;
+      x1 = from + 64'(k1 - 6);
+      x2 = x1 + 64'(k2) - 64'(k1) + 12;
+      block(x1, sigs1, classes1);
+      block(x2, sigs2, classes2);
+      visit1 = x1 + 13;
+      visit2 = x2 + 13;
+    endfunction
+
+    task expect_entry(bit [63:0] sig, bit [2:0] cls, int way, bit [11:0] set, longint unsigned from,
+                      string what, output bit [31:0] flags);
+      bit              [31:0] status;
+      bit              [31:0] ct;
+      bit              [31:0] cprev;
+      longint unsigned        w;
+      longint                 s;
+      longint unsigned        exp_ct;
+      longint unsigned        exp_cprev;
+      count_record            rec;
+      issue(TB_OP_LOOKUP, sig, cls, 0, 0, 0, status, w);
+      read_result(flags, ct, cprev);
+      s = first_idle_from(w);
+      rec = counts_of(sig, cls, from, 64'(s) - 1);
+      rec.report(window_at(64'(s)), exp_ct, exp_cprev);
+      check(!status[2] && status[29:16] == {2'(way), set} && 64'(ct) == exp_ct && 64'(cprev) == exp_cprev,
+            $sformatf("%s: status 0x%08h ct %0d cprev %0d, expected way %0d of set %0d, ct %0d cprev %0d",
+                      what, status, ct, cprev, way, set, exp_ct, exp_cprev));
+    endtask
+
+    function void expect_way(bit [63:0] sig, bit [2:0] cls, longint unsigned from, int way,
+                             bit [11:0] set, string what);
+      table_verdict_t found[$];
+      verdicts_in(sig, cls, from, env.tcycle, found);
+      check(found.size() != 0, $sformatf("%s: no verdicts", what));
+      foreach (found[i])
+      check(!found[i].shared && found[i].flow == {2'(way), set}, $sformatf(
+            "%s: descriptor in %0d charged to shared %0b flow %0h, expected way %0d", what, found[i].at,
+            found[i].shared, found[i].flow, way));
+    endfunction
+
+    virtual task body();
+      bit              [63:0] f1[$];
+      bit              [63:0] f2[$];
+      bit              [63:0] s3[$];
+      bit              [63:0] s4[$];
+      bit              [63:0] sigs1[$];
+      bit              [63:0] sigs2[$];
+      bit              [ 2:0] classes1[$];
+      bit              [ 2:0] classes2[$];
+      bit              [31:0] status;
+      bit              [31:0] flags;
+      bit                     err;
+      int                     k1;
+      int                     k2;
+      int                     k3;
+      int                     k4;
+      longint unsigned        m;
+      longint unsigned        b;
+      longint unsigned        visit1;
+      longint unsigned        visit2;
+
+      attach_log();
+      stim = new(env, seed);
+      stim.edge_percent = 30;
+      set_stim(stim);
+      k1 = 300 + int'(env.rng.below(500));
+      k2 = k1 + 100 + int'(env.rng.below(500));
+      k3 = 1500 + int'(env.rng.below(500));
+      k4 = k3 + 100 + int'(env.rng.below(500));
+      sigs_in_set(TB_KEY_RESET, 12'(k1), 3, f1);
+      sigs_in_set(TB_KEY_RESET, 12'(k2), 3, f2);
+      sigs_in_set(TB_KEY_RESET, 12'(k3), 3, s3);
+      sigs_in_set(TB_KEY_RESET, 12'(k4), 3, s4);
+
+      // scrub every 16 windows of 2^14 cycles, and flows stale after four windows
+      wait_t0();
+      write_expect(TB_AGE_LIMIT, 4);
+      write_expect(TB_SCRUB_CFG, 4);
+      set_window(14);
+      write_expect(TB_COMMIT, 1);
+      wait_until(env.init_to + 1);
+
+      // flush sets: unpinned class 3 in way 0, class 5 in way 1, pinned class 3 in way 2
+      stim.at(env.tcycle + 50, f1[0], 3'd3, 14'd100);
+      stim.at(env.tcycle + 52, f1[1], 3'd5, 14'd100);
+      stim.at(env.tcycle + 54, f2[0], 3'd3, 14'd100);
+      stim.at(env.tcycle + 56, f2[1], 3'd5, 14'd100);
+      wait_cycles(100);
+      command(TB_OP_INSTALL, f1[2], 3'd3, 0, 1, 0, status);
+      command(TB_OP_INSTALL, f2[2], 3'd3, 0, 1, 0, status);
+
+      // the unpinned flow of set k1 comes back one cycle before the visit, that of set k2 one after
+      sigs1 = '{f1[2], f1[1], f1[2], f1[1], f1[2], f1[1], f1[0], f1[2], f1[0], f1[1], f1[2], f1[0]};
+      classes1 = '{3'd3, 3'd5, 3'd3, 3'd5, 3'd3, 3'd5, 3'd3, 3'd3, 3'd3, 3'd5, 3'd3, 3'd3};
+      sigs2 = '{f2[1], f2[2], f2[1], f2[2], f2[1], f2[2], f2[2], f2[0], f2[2], f2[1], f2[0], f2[2]};
+      classes2 = '{3'd5, 3'd3, 3'd5, 3'd3, 3'd5, 3'd3, 3'd3, 3'd3, 3'd3, 3'd5, 3'd3, 3'd3};
+      m = env.tcycle + 30;
+      plan_blocks(m + 1, k1, k2, sigs1, classes1, sigs2, classes2, visit1, visit2);
+      write_at(m, TB_FLUSH, 3, err);
+      check(!err, "FLUSH refused");
+      wait_until(m + 4096 + 30);
+      read_reg(TB_STATUS, status);
+      check(!status[3], "flush sweep still running");
+      check(first_idle_from(m) == longint'(m), "flush marker not started in its completion cycle");
+      check(visit_of(m + 1, k1) == longint'(visit1) && visit_of(m + 1, k2) == longint'(visit2), $sformatf(
+            "flush visits of sets %0d and %0d in %0d and %0d, planned for %0d and %0d", k1, k2,
+            visit_of(m + 1, k1), visit_of(m + 1, k2), visit1, visit2));
+      expect_way(f1[0], 3'd3, m + 1, 0, 12'(k1), "flow inserted before the flush visit");
+      expect_way(f2[0], 3'd3, m + 1, 0, 12'(k2), "flow inserted after the flush visit");
+      expect_entry(f1[0], 3'd3, 0, 12'(k1), m + 1, "flow inserted before the flush visit", flags);
+      expect_entry(f2[0], 3'd3, 0, 12'(k2), m + 1, "flow inserted after the flush visit", flags);
+      expect_entry(f1[1], 3'd5, 1, 12'(k1), 0, "other class in set k1", flags);
+      expect_entry(f2[1], 3'd5, 1, 12'(k2), 0, "other class in set k2", flags);
+      expect_entry(f1[2], 3'd3, 2, 12'(k1), 0, "pinned flow updated before the flush visit", flags);
+      check(flags[1] && flags[2], $sformatf("pinned flow of set k1: flags 0x%08h, expected the new mark", flags));
+      expect_entry(f2[2], 3'd3, 2, 12'(k2), 0, "pinned flow updated after the flush visit", flags);
+      check(flags[1] && flags[2], $sformatf("pinned flow of set k2: flags 0x%08h, expected the new mark", flags));
+
+      // scrub sets: stale class 6 in way 0, pinned class 1 in way 1, class 6 kept live in way 2
+      stim.at(env.tcycle + 50, s3[0], 3'd6, 14'd200);
+      stim.at(env.tcycle + 52, s4[0], 3'd6, 14'd200);
+      wait_cycles(100);
+      command(TB_OP_INSTALL, s3[1], 3'd1, 0, 1, 0, status);
+      command(TB_OP_INSTALL, s4[1], 3'd1, 0, 1, 0, status);
+      for (int window = 0; window <= 12; window += 3) begin
+        wait_window(64'(window));
+        stim.at(env.tcycle + 50, s3[2], 3'd6, stim.pick_len());
+        stim.at(env.tcycle + 52, s4[2], 3'd6, stim.pick_len());
+        wait_cycles(60);
+      end
+      wait_window(15);
+      b = env.next_boundary();
+      for (int i = 0; i < 4; i++) begin
+        stim.at(env.tcycle + 100 + 64'(8 * i), s3[1], 3'd1, stim.pick_len());
+        stim.at(env.tcycle + 102 + 64'(8 * i), s3[2], 3'd6, stim.pick_len());
+        stim.at(env.tcycle + 104 + 64'(8 * i), s4[1], 3'd1, stim.pick_len());
+        stim.at(env.tcycle + 106 + 64'(8 * i), s4[2], 3'd6, stim.pick_len());
+      end
+
+      // the pinned flow of set k3 is updated one cycle before the visit, that of k4 one after, and
+      // the stale flow the other way round
+      sigs1 = '{s3[2], s3[2], s3[2], s3[2], s3[2], s3[2], s3[1], s3[0], s3[1], s3[2], s3[0], s3[1]};
+      classes1 = '{3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd1, 3'd6, 3'd1, 3'd6, 3'd6, 3'd1};
+      sigs2 = '{s4[2], s4[2], s4[2], s4[2], s4[2], s4[2], s4[0], s4[1], s4[0], s4[2], s4[1], s4[0]};
+      classes2 = '{3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd6, 3'd1, 3'd6, 3'd6, 3'd1, 3'd6};
+      plan_blocks(b + 1, k3, k4, sigs1, classes1, sigs2, classes2, visit1, visit2);
+      wait_until(b + 1);
+      read_reg(TB_STATUS, status);
+      check(status[4], "scrub pass not running after the boundary into epoch 16");
+      wait_until(b + 4104 + 30);
+      read_reg(TB_STATUS, status);
+      check(!status[4], "scrub pass still running");
+      check(visit_of(b + 1, k3) == longint'(visit1) && visit_of(b + 1, k4) == longint'(visit2), $sformatf(
+            "scrub visits of sets %0d and %0d in %0d and %0d, planned for %0d and %0d", k3, k4,
+            visit_of(b + 1, k3), visit_of(b + 1, k4), visit1, visit2));
+      expect_way(s3[0], 3'd6, b + 1, 0, 12'(k3), "stale flow back after the scrub visit");
+      expect_way(s4[0], 3'd6, b + 1, 0, 12'(k4), "stale flow back before the scrub visit");
+      expect_entry(s3[0], 3'd6, 0, 12'(k3), b + 1, "stale flow back after the scrub visit", flags);
+      expect_entry(s4[0], 3'd6, 0, 12'(k4), b + 1, "stale flow back before the scrub visit", flags);
+      expect_entry(s3[1], 3'd1, 1, 12'(k3), 0, "pinned flow updated before the scrub visit", flags);
+      expect_entry(s4[1], 3'd1, 1, 12'(k4), 0, "pinned flow updated after the scrub visit", flags);
+      expect_entry(s3[2], 3'd6, 2, 12'(k3), 0, "live flow of set k3", flags);
+      expect_entry(s4[2], 3'd6, 2, 12'(k4), 0, "live flow of set k4", flags);
+    endtask
+  endclass
+
   function automatic brc_afd_test create_test(string name);
     test_ct_max_length  t_ct;
     test_table_overload t_overload;
     test_cmd_in_flight  t_in_flight;
     test_reset_midway   t_reset;
     test_sink_stall     t_stall;
+    test_sweep_in_flight t_sweep;
     case (name)
       "ct_max_length": begin
         t_ct = new();
@@ -1461,6 +1664,10 @@ package brc_afd_table_tests_pkg;
       "sink_stall": begin
         t_stall = new();
         return t_stall;
+      end
+      "sweep_in_flight": begin
+        t_sweep = new();
+        return t_sweep;
       end
       default: return null;
     endcase
