@@ -582,9 +582,13 @@ The tests in ``dv/tests/brc_afd_cov_tests_pkg.sv`` close coverage gaps:
 ``long_windows`` (T_w of 2^17 to 2^20), ``ar_min_step``, ``scrub_forced`` (a
 scrub pass past its deadline under full load), ``evict_in_flight``,
 ``install_evict_status``, ``rand_config`` (random shadow banks committed under
-traffic) and ``saturate_ways``. ``make coverage`` runs every list with line,
-branch, toggle and user coverage and checks 90% of lines and branches and
-every cover point of ``dv/coverage/brc_afd_cover.sv`` and the checkers.
+traffic) and ``saturate_ways``. ``make coverage`` runs every list of ``make
+test`` with line, branch, toggle and user coverage, except the experiments
+(``exp_*``), and checks 90% of lines and branches and every cover point of
+``dv/coverage/brc_afd_cover.sv`` and the checkers. The experiments take half
+the simulated cycles of the lists, and in the CI run of commit 6857a3c they
+reached no line, branch or cover point that the other runs missed, so they
+run in ``make test`` only.
 Verilator counts procedural code and conditional operators only, so
 continuous assignments without one carry no line point; toggle coverage is
 reported for them and is not gated.
@@ -1500,13 +1504,13 @@ SymbiYosys, as described in the formal proofs document.
 Gate-level tests
 ----------------
 
-``make gates`` runs two tests of the full-size netlist of ``make synth`` in
+``make gates`` runs three tests of the full-size netlist of ``make synth`` in
 Icarus Verilog 13, with the platform's RVT cell models and ``empty.v``. The
 netlist is synthesized first when it is missing or older than the RTL. This
 is a release check and is not part of ``make ci``. The cells have no delay,
 so the testbench (``dv/gates/brc_afd_gate_tb.v``) applies the inputs of a
 cycle just after the clock edge and samples the outputs just before the next
-one. Both tests also run on the RTL with the same macro models, so that a
+one. The tests also run on the RTL with the same macro models, so that a
 failure can be placed in the design or in synthesis.
 
 Macro models
@@ -1600,6 +1604,31 @@ accepted, with ``vrd_ready`` high. The test fails when:
 * a macro control pin is unknown.
 
 It also reports the cycles in which any data output is unknown.
+
+X-start test with traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The X-start test holds ``q_depth`` at zero, so AR stays clamped at ARMAX and
+the fair-share step never meets an unknown input. The second X-start run
+(``+xdepth``) starts the same way and runs 16,000 cycles past the init sweep
+at the reset settings (T_w = 2^16, t_update = 1,024):
+
+* from T0 + 4,304 to T0 + 10,104 the depths of classes 0 and 1 are 2^24 - 1,
+  then zero;
+* class 0 is offered a 1,500-byte descriptor of one of 64 flows every 16
+  cycles until T0 + 18,104, and class 1 from then on, with ``vrd_ready``
+  high;
+* ``AR_STATUS`` of classes 0 and 1 is read in turn every 500 cycles.
+
+It fails when a control output is unknown in any cycle, when a verdict or the
+read data of an access is unknown, when a descriptor has no verdict, when AR
+never leaves ARMAX, or when the AR of class 1, which has seen no traffic
+since reset, does not rise again below QMIN before its traffic starts. ``make test`` runs it on the RTL (``make xdepth``), and
+``make gates`` on the RTL and the netlist. On the RTL before the fair-share
+arrival decode was selected by the valid, the run failed with 131 unknown
+verdicts and reads, because the class of an empty pipeline slot comes from an
+unreset stage and its shifted decode made the seen flags of the idle class
+unknown.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
