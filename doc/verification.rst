@@ -6,7 +6,7 @@ model written from the interface specification. The model predicts every
 verdict, every register read and every table command result bit-exactly from
 the port activity of each cycle, so a top-level test needs no expected
 values of its own beyond the conditions it was written to reach. Assertions in bound checkers watch the units from inside, the two
-hardest units have their own testbenches, and eight experiments measure the
+hardest units have their own testbenches, and ten experiments measure the
 fairness targets of the requirements on the same testbench.
 
 Reference model
@@ -1185,12 +1185,12 @@ Test                             Seed Windows  Fairness Efficiency Result
 ``exp_sixteen``                  1    21..30   0.9979   0.9538     pass
 ``exp_unresponsive``             1    21..30   0.9434   1.0000     unresponsive flow at 1.757 times
                                                                    its share
-``exp_weighted``                 1    21..30   1.0000   0.9830     largest deviation 2.22%
+``exp_weighted``                 1    21..30   1.0000   0.9870     largest deviation 1.72%
 ``exp_weighted_line``            1    21..220  1.0000   0.9887     1.66%, 2.56% over 211..220
 ``exp_weighted_line``            2    21..220  0.9999   0.9863     2.31%, 5.39% over 211..220
 ``exp_weighted_line``            3    21..220  1.0000   0.9874     2.66%, 3.81% over 211..220
 ``exp_weighted_line``            32   21..220  1.0000   0.9915     1.73%, 2.97% over 211..220
-``exp_commit``                   1    15..24   0.9984   0.9540     fairness index at 0.97 or above
+``exp_commit``                   1    15..24   0.9985   0.9499     fairness index at 0.97 or above
                                                                    from the second window after the
                                                                    commit
 ``exp_weighted_aimd``            1    51..60   0.9958   1.0000     14.98% (flow 1), target missed
@@ -1498,8 +1498,9 @@ the lookup merges the operations at S7 and S8 itself. The register file model
 of this testbench returns random data for a row read and written at the same
 edge. The lookup testbench drives stamped operations against a model of the
 store and checks its results and the final table against a reference of its
-own. The verdict FIFO, the scheduler and the store are also proved with
-SymbiYosys, as described in the formal proofs document.
+own. The verdict FIFO, the scheduler, the store and the forwarding between
+the lookup and the store are also proved with SymbiYosys, as described in the
+formal proofs document.
 
 Gate-level tests
 ----------------
@@ -1663,9 +1664,10 @@ after a start from unknown macro contents, which the X-start test reports.
 Not yet covered
 ---------------
 
-* The experiments use one class and T_w = 2^14 (2^15 after the commits of
-  ``exp_commit`` and ``exp_weighted_aimd_commit``). Several classes sharing
-  the queue, and longer windows, are not measured.
+* The experiments use one class and T_w = 2^14, with 2^15 after the commits
+  of ``exp_commit`` and ``exp_weighted_aimd_commit`` and 2^20 after that of
+  ``exp_weighted_halving_commit``. Several classes sharing the queue are not
+  measured.
 * Floors are zero in every experiment. The minimum-rate protection is
   checked bit by bit by the scoreboard in the functional tests, but no
   experiment measures the throughput it protects.
