@@ -63,7 +63,8 @@ elab:
 
 # top-level testbench, one build per epoch width
 TB_DEPS := $(RTL_SRCS) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv dv/checkers/*.sv dv/tests/*.sv dv/coverage/*.sv rtl/include/*.vh)
-TEST_LISTS := dv/tests/tests.txt dv/tests/cov_tests.txt $(wildcard dv/tests/review_tests.txt) dv/tests/table_tests.txt
+TEST_LISTS := dv/tests/tests.txt dv/tests/cov_tests.txt $(wildcard dv/tests/review_tests.txt) \
+	dv/tests/table_tests.txt dv/tests/reconfig_tests.txt
 COV_FLAGS := --coverage-line --coverage-toggle --coverage-user --coverage-per-instance
 
 $(BUILD)/sim/e%/V$(TB_TOP): $(TB_DEPS)

@@ -196,9 +196,10 @@ Running the tests
 
 ``make test`` builds the testbench twice, with ``EPOCH_W`` of 12 and of 6, and
 runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt``,
-``dv/tests/cov_tests.txt`` and ``dv/tests/table_tests.txt``. Each line names a
-test, the epoch width of the build and a seed, optionally followed by
-plusargs. The four lists hold 82, 26, 9 and 8 runs. ``make test-unit`` also runs
+``dv/tests/cov_tests.txt``, ``dv/tests/table_tests.txt`` and
+``dv/tests/reconfig_tests.txt``. Each line names a test, the epoch width of the
+build and a seed, optionally followed by plusargs. The five lists hold 82, 26,
+9, 8 and 7 runs. ``make test-unit`` also runs
 ``scripts/lfsr_check.py`` (see `LFSR and fair-share tests`_). Every run starts
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
 and writes its log and any experiment files into ``build/runs``. A test
@@ -703,6 +704,66 @@ accepted.
        pinned flows with every count and, after the flush, the new mark,
        and the other flows of the sets in their ways with every count, all
        read back by look up and worked from the log
+
+Reconfiguration tests
+---------------------
+
+The tests in ``dv/tests/brc_afd_reconfig_tests_pkg.sv`` probe commits,
+weights, floors and classes under load. Each works its expected values again
+from the interface specification, without the model, and also checks that it
+reached the case it was written for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Test
+     - Drives
+     - Checks beyond the scoreboard
+   * - ``reconfig_commit_phase``
+     - nine commits at T_w = 2^14 under a descriptor in every cycle, with the
+       queues of classes 0 to 3 held full and those of classes 4 to 7 empty
+       and without traffic. The ``TUPD_CFG`` of each generation (43, 8,191,
+       16,381, 9, 11, 19, 53, 23 and 8) places the next commit 1 to 8 and then
+       0 cycles after an update cycle. Every commit changes the update period,
+       limits and shifts of every class, among them an increase shift of 0 with
+       ``ARMAX`` = 0xFFFFFF, a decrease shift of 0 down to an ``ARMIN`` of 0,
+       ``ARMIN`` above ``ARMAX``, ``ARMIN`` equal to ``ARMAX``, and an AR
+       clamped to 0 that then climbs by the minimum step. ``AR_STATUS`` is read back to back
+       from b-36 to b+50
+     - every ``AR_STATUS`` read equal to AR worked cycle by cycle from the
+       fair-share rules; each commit at its planned distance from the update
+       cycle; ``vrd_gen`` of every verdict equal to the number of commits
+       before its acceptance cycle
+   * - ``reconfig_floor_weight``
+     - eight pinned flows of class 2, one per profile, at fixed rates under
+       full load of the other classes, with AR fixed by ``ARMIN`` =
+       ``ARMAX``. Three generations change T_w (2^14, 2^15, 2^14), AR, the
+       weights (0, 1, 0x80, 0x100, 0x200, 0xFFFF) and the floors (0, 9,000,
+       9,999, 30,000, 0x1FFFFF), with flows at exactly their floor, one byte
+       above it and at exactly their weighted share, and a weighted share of
+       2^28 + 4,095 bytes that saturates both allotments
+     - every verdict of the eight flows equal to the drop rule worked from the
+       flow's own lengths, the window shifts, the programmed weight, floor and
+       AR and the LFSR sample of its place in the sequence; the flows planned
+       within their allotment never dropped and those with an allotment of
+       zero always dropped, in every verdict of the generation; ct and cprev
+       of each flow against its lengths
+   * - ``reconfig_classes_apb``
+     - full load in all eight classes, each with its own thresholds, limits,
+       shifts and profiles, and a queue depth that changes in every cycle and
+       swings between half of ``QMIN`` and twice ``QMAX``. Every readable
+       register is read under this traffic before and after a set of refused
+       accesses, around a ``COMMIT`` write of 0 and around three commits. The
+       last is requested in b+14 of the one before, after a request in b+11
+     - shadow, static and write-only registers as written or at reset;
+       ``STATUS`` with the generation, epoch and ``COMMIT_PENDING`` of its
+       cycle; every ``AR_STATUS`` within the limits of its generation and
+       changing only across a visit of its class or a commit; each snapshot
+       equal to the verdicts of its class accepted by w-13; ``pslverr`` and
+       zero data on every refused access, with nothing changed; no commit
+       after a write of 0; the request in b+11 refused and the one in b+14
+       carried out at the next boundary
 
 Experiments
 -----------

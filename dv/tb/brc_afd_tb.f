@@ -39,6 +39,8 @@ dv/tests/brc_afd_commit_tests_pkg.sv
 dv/tests/brc_afd_lfsr_tests_pkg.sv
 +define+AFD_TB_TABLE
 dv/tests/brc_afd_table_tests_pkg.sv
++define+AFD_TB_RECONFIG
+dv/tests/brc_afd_reconfig_tests_pkg.sv
 dv/coverage/brc_afd_cover.sv
 dv/coverage/brc_afd_cover_bind.sv
 dv/tb/brc_afd_tb.sv

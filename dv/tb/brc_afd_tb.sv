@@ -178,6 +178,9 @@ module brc_afd_tb;
 `ifdef AFD_TB_TABLE
     if (test == null) test = brc_afd_table_tests_pkg::create_test(name);
 `endif
+`ifdef AFD_TB_RECONFIG
+    if (test == null) test = brc_afd_reconfig_tests_pkg::create_test(name);
+`endif
     if (test == null) test = brc_afd_gate_case_pkg::create_test(name);
     if (test == null) begin
       $display("TEST %s FAILED: no such test", name);
