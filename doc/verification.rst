@@ -728,12 +728,14 @@ reached the case it was written for.
        0 cycles after an update cycle. Every commit changes the update period,
        limits and shifts of every class, among them an increase shift of 0 with
        ``ARMAX`` = 0xFFFFFF, a decrease shift of 0 down to an ``ARMIN`` of 0,
-       ``ARMIN`` above ``ARMAX``, ``ARMIN`` equal to ``ARMAX``, and an AR
-       clamped to 0 that then climbs by the minimum step. ``AR_STATUS`` is read back to back
+       ``ARMIN`` above ``ARMAX``, ``ARMIN`` equal to ``ARMAX``, an AR
+       clamped to 0 that then climbs by the minimum step, and a ``QMAX`` of
+       0xFFFFFF against the full queue, first with an average shift above 0
+       and then with a shift of 0. ``AR_STATUS`` is read back to back
        from b-36 to b+50
      - every ``AR_STATUS`` read equal to AR worked cycle by cycle from the
-       fair-share rules; each commit at its planned distance from the update
-       cycle; ``vrd_gen`` of every verdict equal to the number of commits
+       fair-share rules, and each corner setting reached; each commit at its
+       planned distance from the update cycle; ``vrd_gen`` of every verdict equal to the number of commits
        before its acceptance cycle
    * - ``reconfig_floor_weight``
      - eight pinned flows of class 2, one per profile, at fixed rates under
@@ -741,14 +743,16 @@ reached the case it was written for.
        ``ARMAX``. Three generations change T_w (2^14, 2^15, 2^14), AR, the
        weights (0, 1, 0x80, 0x100, 0x200, 0xFFFF) and the floors (0, 9,000,
        9,999, 30,000, 0x1FFFFF), with flows at exactly their floor, one byte
-       above it and at exactly their weighted share, and a weighted share of
-       2^28 + 4,095 bytes that saturates both allotments
+       above it and at exactly their weighted share, two of them sent in the
+       first window of 2^16 cycles so that the next window has R equal to
+       Aprev through kp = 2, and a weighted share of 2^28 + 4,095 bytes that
+       saturates both allotments
      - every verdict of the eight flows equal to the drop rule worked from the
        flow's own lengths, the window shifts, the programmed weight, floor and
        AR and the LFSR sample of its place in the sequence; the flows planned
        within their allotment never dropped and those with an allotment of
-       zero always dropped, in every verdict of the generation; ct and cprev
-       of each flow against its lengths
+       zero always dropped, in every verdict of the generation; R equal to
+       Aprev reached; ct and cprev of each flow against its lengths
    * - ``reconfig_classes_apb``
      - full load in all eight classes, each with its own thresholds, limits,
        shifts and profiles, and a queue depth that changes in every cycle and

@@ -272,6 +272,9 @@ package brc_afd_reconfig_tests_pkg;
         b.ctrl[4][3:0] = 4'h0;
         b.armax[4] = 24'hff_ffff;
       end
+      // the average of a full queue stays one byte short of 2^24 - 1 unless its shift is zero
+      if (g == 3 || g == 4) b.qmax[3] = 24'hff_ffff;
+      if (g == 4) b.ctrl[3][11:8] = 4'h0;
       if (g == 6) begin
         b.ctrl[1][7:4] = 4'h0;
         b.armin[1] = 0;
@@ -306,6 +309,20 @@ package brc_afd_reconfig_tests_pkg;
             "%s: AR_STATUS[%0d] read in %0d is 0x%06h, the specification gives 0x%06h", what, c, e,
             data, want));
     endtask
+
+    // the corner cases of the settings above, as the worked fair share reached them
+    function void reached(int g);
+      case (g)
+        3: check(tracker.avg[3] >> 16 == 64'hff_fffe, "average of the full queue of class 3 not one byte short");
+        4: check(tracker.avg[3] >> 16 == 64'hff_ffff, "average of the full queue of class 3 not at 2^24 - 1");
+        5: check(tracker.ar[4] == 24'hff_ffff, "AR of class 4 not doubled up to 0xFFFFFF");
+        6: check(tracker.ar[1] == 0, "AR of class 1 not stepped down to 0");
+        7: check(tracker.ar[2] == 24'h20_0000, "AR of class 2 not at ARMAX below ARMIN");
+        9: check(tracker.ar[5] > 0 && tracker.ar[5] < 24'h00_1000, $sformatf(
+                  "AR of class 5 at 0x%06h, not climbing from 0 by the minimum step", tracker.ar[5]));
+        default: ;
+      endcase
+    endfunction
 
     task read_all_ar(string what);
       int ids[8];
@@ -345,6 +362,7 @@ package brc_afd_reconfig_tests_pkg;
         int    first;
         wait_cycles(4000);
         read_all_ar($sformatf("generation %0d, mid window", g - 1));
+        reached(g - 1);
         banks[g] = settings(g);
         tracker.banks[g] = banks[g];
         write_bank(banks[g], 0);
@@ -498,6 +516,15 @@ package brc_afd_reconfig_tests_pkg;
       longint unsigned length;
       s = starts[j] + (seed * 7) % 50;
       length = starts[j+1] - starts[j];
+
+      // window 0 has no fixed share and carries only flows 1 and 6, at four times their allotment of
+      // window 1, which then sees R equal to Aprev through kp = 2
+      if (j == 0) begin
+        for (int i = 0; i < 80; i++) plan.send(s + 8192 + 64'(i) * 700, sigs[1], CLS, 14'd1500, 0);
+        for (int i = 0; i < 32; i++) plan.send(s + 8200 + 64'(i) * 1700, sigs[6], CLS, 14'd1165, 0);
+        return;
+      end
+
       for (int f = 0; f < FLOWS; f++) begin
         int              count;
         int              len;
@@ -518,7 +545,8 @@ package brc_afd_reconfig_tests_pkg;
     endfunction
 
     function bit rule(gen_bank b, int p, bit [23:0] ar, int kc, int kp, longint unsigned r,
-                      longint unsigned c, bit [15:0] u, output floor_kind_e kind);
+                      longint unsigned c, bit [15:0] u, output floor_kind_e kind,
+                      output longint unsigned allotment);
       longint unsigned share;
       longint unsigned prev;
       longint unsigned cur;
@@ -530,6 +558,7 @@ package brc_afd_reconfig_tests_pkg;
       if (prev > 64'h0fff_ffff) prev = 64'h0fff_ffff;
       if (cur > 64'h0fff_ffff) cur = 64'h0fff_ffff;
       factor = 64'd65536 - 64'(u);
+      allotment = prev;
       if (r <= prev && c <= cur) kind = KIND_KEPT;
       else if (share == 0 && c != 0) kind = KIND_ZERO;
       else kind = KIND_RULE;
@@ -544,6 +573,7 @@ package brc_afd_reconfig_tests_pkg;
       int              seen      [4][FLOWS];
       int              reached   [4][FLOWS];
       int              checked;
+      int              at_edge   [FLOWS];
       int              admitted;
       int              mismatches;
       int              index     [bit [63:0]];
@@ -552,6 +582,7 @@ package brc_afd_reconfig_tests_pkg;
         epoch[f] = 0;
         ct[f] = 0;
         cprev[f] = 0;
+        at_edge[f] = 0;
       end
       check(sampled.samples.size() == stim.log.size(), "LFSR samples out of step with the verdict log");
 
@@ -564,12 +595,13 @@ package brc_afd_reconfig_tests_pkg;
         int              kc;
         int              kp;
         bit              admit;
+        longint unsigned aprev;
         v = stim.log[i];
         if (v.cls != CLS || !index.exists(v.sig)) continue;
         f = index[v.sig];
         j = window_at(v.acc);
         g = gen_at(v.acc);
-        if (j == 0 || j >= WINDOWS || g == 0) begin
+        if (j >= WINDOWS || (j == 0 && f != 1 && f != 6)) begin
           fail($sformatf("flow %0d sent in %0d, outside the planned windows", f, v.acc));
           continue;
         end
@@ -581,10 +613,12 @@ package brc_afd_reconfig_tests_pkg;
           ct[f] = 64'(v.len);
         end
         epoch[f] = 64'(j);
+        if (j == 0) continue;
 
         kc = int'(banks[window_gen[j]].k) - 14;
         kp = int'(banks[window_gen[j-1]].k) - 14;
-        admit = rule(banks[g], f + 1, share_of[g], kc, kp, cprev[f], ct[f], sampled.samples[i], kind);
+        admit = rule(banks[g], f + 1, share_of[g], kc, kp, cprev[f], ct[f], sampled.samples[i], kind, aprev);
+        if (cprev[f] != 0 && cprev[f] == aprev) at_edge[f]++;
         if (v.shared || (seen[g][f] + reached[g][f] != 0 && v.flow != flow[f]))
           fail($sformatf("flow %0d accepted in %0d charged to %0h shared %0b", f, v.acc, v.flow, v.shared));
         flow[f] = v.flow;
@@ -611,6 +645,8 @@ package brc_afd_reconfig_tests_pkg;
                 reached[g][f], seen[g][f], intent[g][f].name()));
       end
       check(mismatches == 0, $sformatf("%0d verdicts of the test flows differ from the drop rule", mismatches));
+      check(at_edge[1] >= 60 && at_edge[6] >= 24, $sformatf(
+            "R equal to Aprev in %0d verdicts of flow 1 and %0d of flow 6", at_edge[1], at_edge[6]));
       $display("reconfig_floor_weight: %0d verdicts of the test flows, %0d admitted", checked, admitted);
     endfunction
 
@@ -675,7 +711,8 @@ package brc_afd_reconfig_tests_pkg;
               "install of flow %0d: status 0x%08h", f, status));
       end
       check(env.boundaries.size() == 0, "installs not done in the first window");
-      for (int j = 1; j < WINDOWS; j++) plan_window(j);
+      check(env.tcycle + 100 < starts[0] + 8192, "installs not done before the traffic of window 0");
+      for (int j = 0; j < WINDOWS; j++) plan_window(j);
       pool.enabled = 1;
 
       // the second generation takes windows 3, the third windows 4 and 5
@@ -701,7 +738,7 @@ package brc_afd_reconfig_tests_pkg;
       check_verdicts();
       for (int f = 0; f < FLOWS; f++) begin
         bit own;
-        check_counts(sigs[f], CLS, starts[1], $sformatf("flow %0d at the end", f), own);
+        check_counts(sigs[f], CLS, starts[0], $sformatf("flow %0d at the end", f), own);
         check(own, $sformatf("flow %0d not charged to one way of its own", f));
       end
       final_checks();
