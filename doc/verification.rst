@@ -723,9 +723,9 @@ reached the case it was written for.
    * - ``reconfig_commit_phase``
      - nine commits at T_w = 2^14 under a descriptor in every cycle, with the
        queues of classes 0 to 3 held full and those of classes 4 to 7 empty
-       and without traffic. The ``TUPD_CFG`` of each generation (43, 8,191,
-       16,381, 9, 11, 19, 53, 23 and 8) places the next commit 1 to 8 and then
-       0 cycles after an update cycle. Every commit changes the update period,
+       and without traffic. The ``TUPD_CFG`` of each generation (in turn 43,
+       8191, 16381, 9, 11, 19, 53, 23 and 8) places the next commit 1 to 8 and
+       then 0 cycles after an update cycle. Every commit changes the update period,
        limits and shifts of every class, among them an increase shift of 0 with
        ``ARMAX`` = 0xFFFFFF, a decrease shift of 0 down to an ``ARMIN`` of 0,
        ``ARMIN`` above ``ARMAX``, ``ARMIN`` equal to ``ARMAX``, an AR
@@ -735,8 +735,8 @@ reached the case it was written for.
        from b-36 to b+50
      - every ``AR_STATUS`` read equal to AR worked cycle by cycle from the
        fair-share rules, and each corner setting reached; each commit at its
-       planned distance from the update cycle; ``vrd_gen`` of every verdict equal to the number of commits
-       before its acceptance cycle
+       planned distance from the update cycle; ``vrd_gen`` of every verdict
+       equal to the number of commits before its acceptance cycle
    * - ``reconfig_floor_weight``
      - eight pinned flows of class 2, one per profile, at fixed rates under
        full load of the other classes, with AR fixed by ``ARMIN`` =
@@ -746,13 +746,16 @@ reached the case it was written for.
        above it and at exactly their weighted share, two of them sent in the
        first window of 2^16 cycles so that the next window has R equal to
        Aprev through kp = 2, and a weighted share of 2^28 + 4,095 bytes that
-       saturates both allotments
+       saturates both allotments. One flow sends in every cycle from b-8 to
+       b+8 of the two later commits, which turn its allotment from zero to
+       the largest floor and back
      - every verdict of the eight flows equal to the drop rule worked from the
        flow's own lengths, the window shifts, the programmed weight, floor and
        AR and the LFSR sample of its place in the sequence; the flows planned
        within their allotment never dropped and those with an allotment of
        zero always dropped, in every verdict of the generation; R equal to
-       Aprev reached; ct and cprev of each flow against its lengths
+       Aprev reached; the verdicts around each commit turning exactly at
+       b+1; ct and cprev of each flow against its lengths
    * - ``reconfig_classes_apb``
      - full load in all eight classes, each with its own thresholds, limits,
        shifts and profiles, and a queue depth that changes in every cycle and
@@ -768,6 +771,15 @@ reached the case it was written for.
        zero data on every refused access, with nothing changed; no commit
        after a write of 0; the request in b+11 refused and the one in b+14
        carried out at the next boundary
+   * - ``reconfig_hold_floor``
+     - classes 4 to 6 with empty queues and AR free to rise from ``ARMIN``
+       to ``ARMAX``, at ``TUPD_CFG`` = 64. Class 4 sends flows of weight 0
+       and class 5 flows of weight 1/256 whose floor of 1,000 bytes is above
+       their weighted share, all far above their allotment, and class 6 sends
+       nothing. A commit then sets the weight of the class 4 profile to 1/256
+     - AR of class 4 constant while its flows have weight 0, because they
+       never set the hold bit; AR of classes 5 and 6 rising at every read
+       until it reaches ``ARMAX``, and that of class 4 after the commit
 
 Experiments
 -----------

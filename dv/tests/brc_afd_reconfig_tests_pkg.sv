@@ -713,6 +713,11 @@ package brc_afd_reconfig_tests_pkg;
       check(env.boundaries.size() == 0, "installs not done in the first window");
       check(env.tcycle + 100 < starts[0] + 8192, "installs not done before the traffic of window 0");
       for (int j = 0; j < WINDOWS; j++) plan_window(j);
+
+      // flow 0 in every cycle from b-8 to b+8 of the two later commits, where its allotment turns
+      // from zero to the largest floor and back
+      for (int j = 3; j <= 4; j++)
+      for (int i = -8; i <= 8; i++) plan.send(starts[j] - 1 + 64'(i), sigs[0], CLS, length());
       pool.enabled = 1;
 
       // the second generation takes windows 3, the third windows 4 and 5
@@ -736,6 +741,19 @@ package brc_afd_reconfig_tests_pkg;
             "window %0d did not end in %0d", j - 1, starts[j] - 1));
 
       check_verdicts();
+      check_planned("flow 0 around the commits");
+      for (int j = 3; j <= 4; j++) begin
+        int at_index[longint unsigned];
+        foreach (stim.log[i]) if (stim.log[i].sig == sigs[0]) at_index[stim.log[i].acc] = i;
+        for (int i = -8; i <= 8; i++) begin
+          longint unsigned t;
+          t = starts[j] - 1 + 64'(i);
+          if (!at_index.exists(t)) continue;
+          check(stim.log[at_index[t]].admit == ((i > 0) == (j == 3)), $sformatf(
+                "flow 0 accepted in b%s%0d of the commit in %0d: admit %0b", (i < 0) ? "" : "+", i,
+                starts[j] - 1, stim.log[at_index[t]].admit));
+        end
+      end
       for (int f = 0; f < FLOWS; f++) begin
         bit own;
         check_counts(sigs[f], CLS, starts[0], $sformatf("flow %0d at the end", f), own);
@@ -1104,10 +1122,128 @@ package brc_afd_reconfig_tests_pkg;
     endtask
   endclass
 
+  // Classes 4 to 6 with empty queues and AR free to rise. Class 4 sends only flows of weight 0, which
+  // never hold AR, class 5 only flows of weight 1/256 held by their floor, and class 6 nothing. A
+  // commit then gives the profile of class 4 the weight of 1/256.
+  class test_hold_floor extends reconfig_test;
+    localparam bit [23:0] START_AR = 24'h00_8000;
+    localparam bit [23:0] TOP_AR = 24'h10_0000;
+
+    function new();
+      super.new("reconfig_hold_floor");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 140_000;
+    endfunction
+
+    function gen_bank settings(int g);
+      gen_bank b;
+      b = new();
+      b.k = 14;
+      b.tupd = 64;
+      for (int c = 4; c < 7; c++) begin
+        b.armin[c] = START_AR;
+        b.armax[c] = (g == 1) ? START_AR : TOP_AR;
+        b.ctrl[c] = 32'h0000_0645;
+      end
+      b.ctrl[4][19:16] = 4'd1;
+      b.ctrl[5][19:16] = 4'd2;
+      b.weight[1] = (g == 3) ? 16'h0001 : 16'h0000;
+      b.floor[1] = 21'd1000;
+      b.weight[2] = 16'h0001;
+      b.floor[2] = 21'd1000;
+      return b;
+    endfunction
+
+    // AR of classes 4 to 6 read every 400 cycles up to cycle stop
+    task follow(longint unsigned stop, ref bit [23:0] seen[3][$], ref longint unsigned at[$]);
+      while (env.tcycle + 400 < stop) begin
+        int ids[3];
+        wait_cycles(400);
+        for (int c = 0; c < 3; c++) ids[c] = env.apb_post(0, TB_AR_STATUS + 12'(4 * (c + 4)), 0);
+        for (int c = 0; c < 3; c++) begin
+          bit        err;
+          bit [31:0] data;
+          apb_wait(ids[c], err, data);
+          check(!err, "AR_STATUS read refused");
+          seen[c].push_back(data[23:0]);
+        end
+        at.push_back(env.apb_rsp[ids[0]].complete_cycle - 1);
+      end
+    endtask
+
+    // AR rising by at least one step between reads until it reaches the limit, and reaching it
+    function void expect_rise(bit [23:0] values[$], longint unsigned at[$], int c, string what);
+      foreach (values[i])
+      if (i != 0 && values[i-1] != TOP_AR)
+        check(values[i] > values[i-1], $sformatf("%s: AR of class %0d 0x%06h in %0d after 0x%06h in %0d", what, c,
+                                                 values[i], at[i], values[i-1], at[i-1]));
+      check(values.size() > 8 && values[values.size()-1] == TOP_AR, $sformatf(
+            "%s: AR of class %0d does not reach ARMAX", what, c));
+    endfunction
+
+    virtual task body();
+      brc_afd_stim_pool pool;
+      longint unsigned  b;
+      bit        [23:0] seen      [3][$];
+      longint unsigned  at        [$];
+
+      for (int c = 4; c < 7; c++) begin
+        env.q_force[c] = 1;
+        env.q_force_value[c] = 0;
+      end
+      for (int g = 1; g <= 3; g++) banks[g] = settings(g);
+      pool = new(env.rng.next64());
+      pool.add_random_flows(20, 8'h30);
+      pool.load = 60;
+      pool.enabled = 0;
+      set_stim(pool);
+
+      // the flows enter the table with the default profiles of generation 1
+      wait_t0();
+      write_bank(banks[1], 1);
+      request_commit(1, b);
+      wait_commit(1);
+      pool.enabled = 1;
+      wait_cycles(20);
+      write_bank(banks[2], 1);
+      request_commit(2, b);
+      wait_commit(2);
+
+      // generation 2: weight 0 holds nothing, a floor-held flow and an idle class let AR rise
+      follow(commit_at[2] + 14000, seen, at);
+      foreach (seen[0][i])
+      check(seen[0][i] == START_AR, $sformatf(
+            "AR of class 4 0x%06h in %0d, raised although its flows have weight 0 and it had traffic", seen[0][i],
+            at[i]));
+      expect_rise(seen[1], at, 5, "floor-held flows");
+      expect_rise(seen[2], at, 6, "class without traffic");
+
+      // generation 3: the flows of class 4 are held by their floor
+      foreach (seen[c]) seen[c].delete();
+      at.delete();
+      write_bank(banks[3], 1);
+      request_commit(3, b);
+      follow(b, seen, at);
+      foreach (seen[0][i])
+      check(seen[0][i] == START_AR, $sformatf("AR of class 4 0x%06h in %0d, before the commit", seen[0][i], at[i]));
+      wait_commit(3);
+      foreach (seen[c]) seen[c].delete();
+      at.delete();
+      follow(commit_at[3] + 16384, seen, at);
+      expect_rise(seen[0], at, 4, "floor-held profile after the commit");
+      pool.enabled = 0;
+      wait_cycles(TB_LATENCY + 4);
+      check(env.n_drop != 0, "no drops of flows above their allotment");
+    endtask
+  endclass
+
   function automatic brc_afd_test create_test(string name);
     test_commit_phase t_phase;
     test_floor_weight t_floor;
     test_classes_apb  t_classes;
+    test_hold_floor   t_hold;
     case (name)
       "reconfig_commit_phase": begin
         t_phase = new();
@@ -1120,6 +1256,10 @@ package brc_afd_reconfig_tests_pkg;
       "reconfig_classes_apb": begin
         t_classes = new();
         return t_classes;
+      end
+      "reconfig_hold_floor": begin
+        t_hold = new();
+        return t_hold;
       end
       default: return null;
     endcase
