@@ -78,23 +78,26 @@ The test command is `.ci/run`, which checks the tools and runs `make ci`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verible format check of the RTL, then Verilator -Wall and slang on the simulation build and the macro build |
-| `make test` | Unit testbenches, model self-test, every top-level test and experiment, NumPy cross-check of the experiments |
+| `make test` | Unit testbenches, model self-test, the X-start run with traffic (`make xdepth`), every top-level test and experiment of the five lists, NumPy cross-check of the experiments |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets, and for a combinational path from an input to an output of any unit |
-| `make coverage` | Line, branch and toggle coverage and the cover points, over every test list |
+| `make coverage` | Line, branch and toggle coverage and the cover points, over the runs of `make test` except the experiments (`exp_*`) |
 | `make formal` | SymbiYosys proofs of the verdict FIFO, the scheduler, the store and the forwarding between the lookup and the store |
 | `make mutants` | The mutant table's rows of the units enabled in CI |
 | `make experiments` | The deciding runs of the weighted experiments that are too long for CI (`dv/tests/experiments.txt`) |
-| `make equiv` | Proof that the synthesized lookup with its renamed signals is equivalent to its laid-out RTL (commit 3e65a18), by `yosys-abc dsec` |
+| `make equiv` | Proofs that the synthesized lookup (renamed signals) and fair-share controller (X-safe arrival decode) are equivalent to their laid-out RTL (commits 3e65a18 and 4d285f6), by `yosys-abc dsec` |
 | `make synth` | Full-size synthesis in the OpenROAD flow with timing at the slow corner |
 | `make pnr` | Layout unit by unit (`PNR_UNITS=...`, all units and the store's way-bank partition by default) with the signoff report of each; fails when a unit misses |
-| `make gates` | Gate-level tests of the `make synth` netlist in Icarus: the netlist case and the X-start test |
+| `make xdepth` | X-start run of the RTL in Icarus with a queue-depth swing, traffic and an idle class |
+| `make gates` | Gate-level tests of the `make synth` netlist in Icarus: the netlist case and the two X-start runs |
 
 `make ci` runs lint, test, elab, coverage, formal and mutants, and prints
 the time of each stage at the end. `make synth`, `make pnr`, `make gates`,
 `make experiments` and `make equiv` run outside it.
 
 Tools: Verilator 5.052, slang 11, Verible, Yosys 0.69 with read_slang,
-SymbiYosys and eqy, Icarus Verilog 13, Python 3 with NumPy, and for
+SymbiYosys and eqy, Icarus Verilog 13, Python 3 with NumPy, ccache, which
+lets the mutant builds share the objects of the unchanged design (`.ci/run`
+installs it from Debian when it is missing), and for
 `make synth`, `make pnr` and `make gates` the OpenROAD flow with the ASAP7
 platform, found through `FLOW_HOME`.
 
@@ -128,7 +131,7 @@ this repository's RTL, with the settings stated.
 | The halving sources of exp_weighted_halving across a commit to T_w = 2^20, over the eighth window after the commit | every flow within 5% | largest deviation 83.9%, 79.6% and 78.6% on seeds 1 to 3; missed | `make experiments` (exp_weighted_halving_commit) |
 | Fairness after a commit changing a weight and T_w | back to target within eight windows | Jain at least 0.97 from the second window on | `make test` (exp_commit) |
 | The same with the five AIMD flows of exp_weighted_aimd, weight 5 set to 4 and T_w to 2^15 | back to target within eight windows | largest deviation over windows 9 to 18 after the commit 6.71%, 7.87% and 9.84% on seeds 1 to 3; missed | `make test` (exp_weighted_aimd_commit) |
-| Equal flows at line rate in fixed rotations of 5, 15 and 17 descriptors, 12,000 descriptors per flow | every flow within three binomial spreads of its expected admitted bytes | largest deviation 1.72, 1.75 and 1.82 spreads; the 16-bit LFSR of the earlier design gives 1.71, 4.01 and 6.80 | `make test` (lfsr_rotation) |
+| Equal flows at line rate in fixed rotations of 5, 15 and 17 descriptors, 12,000 descriptors per flow | every flow within three binomial spreads of its expected admitted bytes | largest deviation 1.72, 1.75 and 1.82 spreads; the 16-bit LFSR of the earlier design gave 1.71, 4.01 and 6.80 in one run on a copy of commit 3e65a18 | `make test` (lfsr_rotation) |
 | Line and branch coverage of the RTL | 90% | 100% of 972 lines and 368 branches, no exclusion; toggles 98.06% | `make coverage` |
 | Cover points of the verification plan | all hit | 109 of 109 | `make coverage` |
 | Formal proofs | pass | 15 of 15 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order and the flush and scrub visit bounds in five tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
@@ -224,7 +227,7 @@ Each item is one open point and its reason.
   was not traced in these two experiments.
 - The spans of the halving experiments, fixed before their first runs from
   a sawtooth model, are too short. The batch standard deviation of the
-  weight-1 flow is 2.2% to 3.0% over the span of `exp_weighted_halving`
+  weight-1 flow is 2.2% to 2.3% over the span of `exp_weighted_halving`
   against the 0.07% predicted, so three deviations do not fit inside the 5%
   tolerance. The settings were not changed after the result.
 - `exp_sixteen` has an efficiency of 0.9538, just above its target of 0.95
