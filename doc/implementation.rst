@@ -256,7 +256,14 @@ equivalent with ``yosys-abc dsec``, so that layout is kept. The flow's own
 netlist of the lookup had 14,772 cells after the renaming of its own signals
 against 14,730 before, because ABC's mapping depends on the order of names,
 as described for the configuration above. The flow has not synthesized the
-lookup again since the signals of its hash and rollover modules were renamed.
+lookup again since the signals of its hash and rollover modules and four ports
+of its update module were renamed.
+
+The fair-share row is the layout of its RTL before the arrival decode was
+selected by the descriptor valid rather than shifted with it, which changes
+only the value that simulation gives an unknown class. ``make equiv`` proves
+the synthesized unit equivalent to its sources at commit 4d285f6 in the same
+way, so that layout is kept.
 
 The first layout of the rest of the store stopped in clock-tree synthesis.
 Hold repair reached the flow's buffer limit with -258.3 ps left at the way
