@@ -7,9 +7,9 @@ SymbiYosys at small sizes, for the properties that simulation reaches least
 easily: ordering, nothing lost or duplicated, exclusive ownership of the
 memories, the data that an operation reads, and progress within a bound.
 Each proof has a harness in ``formal/`` that instantiates the units under
-proof, drives every input freely and holds the properties. Reset is asserted in the first
-cycle and free afterwards, so every property also holds across a reset in
-mid-operation.
+proof, drives every input freely and holds the properties. Reset is asserted
+in the first cycle and free afterwards, so every property also holds across
+a reset in mid-operation.
 
 Yosys reads the harnesses through ``read_slang`` and accepts only immediate
 assertions or a clocked assertion of one expression. Every property is
@@ -21,9 +21,11 @@ Results
 -------
 
 Every proof is run from the repository root, and ``make formal`` runs all
-four in turn. Run times are the wall-clock times that SymbiYosys reported in
-one ``make formal`` run on a machine shared with other builds and layout runs,
-and they vary with its load.
+four in turn. Every task passed in the ``make formal`` stage of the
+``make ci`` run on commit 616f97c, whose RTL and harnesses are those of this
+revision. Run times are the wall-clock times that SymbiYosys reported in that
+run, on a machine shared with layout and gate-level runs, and they vary with
+its load.
 
 .. list-table::
    :header-rows: 1
@@ -38,39 +40,35 @@ and they vary with its load.
      - ``sby -f formal/brc_fifo.sby --prefix build/formal/brc_fifo``
      - abc pdr, smtbmc yices
      - proved, unbounded
-     - 20 s [#fifo]_
+     - 26 s
    * - Scheduler
      - ``sby -f formal/brc_afd_sched.sby --prefix build/formal/brc_afd_sched``
      - abc pdr
      - proved, unbounded
-     - 472 s
+     - 84 s
    * - Store
      - ``sby -f formal/brc_afd_store.sby --prefix build/formal/brc_afd_store``
      - smtbmc bitwuzla
      - proved, k-induction
-     - 10 s
+     - 9 s
    * - Forwarding
      - ``sby -f formal/brc_afd_fwd.sby --prefix build/formal/brc_afd_fwd``
      - smtbmc bitwuzla
      - proved, k-induction
-     - 100 s
+     - 68 s
 
 The tasks of one ``sby`` call run side by side, so the run time of a proof
 is that of its longest task. The FIFO proof has one task per depth (2, 3, 4,
 5, 8 and 32) and a cover task that reaches a tagged pair read back and a pop
-from a full FIFO within 16 cycles. The depth 8 and depth 32 tasks took 19 s
-each and the others at most 7 s. The scheduler proof splits its properties
-over five tasks, which took 472 s (``cmd``), 300 s (``slots``), 197 s
-(``flush``), 53 s (``mark``) and 35 s (``scrub``).
+from a full FIFO within 16 cycles. The depth 32 task took 26 s, the depth 8
+task 13 s and the others at most 4 s. The scheduler proof splits its
+properties over five tasks, which took 84 s (``flush``), 70 s (``cmd``),
+70 s (``slots``), 45 s (``mark``) and 15 s (``scrub``).
 
 The store proof closes by k-induction at depth 12, and the forwarding proof
 at depth 4. In both, the depth is also the length of the base case, so
 neither proof is bounded. The forwarding proof also has a ``cover`` task,
-which took 81 s beside the 100 s of its ``prove`` task.
-
-.. [#fifo] From a run of the FIFO proof alone, two tasks at a time, with
-   the depth 32 task. The other rows are from the ``make formal`` run, in
-   which the FIFO proof took 28 s without the depth 32 task.
+which took 52 s beside the 68 s of its ``prove`` task.
 
 FIFO
 ----
@@ -358,6 +356,11 @@ A property that cannot fail proves nothing, so each proof was run against
 copies of the RTL with one planted fault. The faults were applied to copies
 in the build folder, never to ``rtl/``. Where a fault failed several
 properties at the same step, all are listed.
+
+The FIFO and store faults were run on the RTL of this revision. The
+scheduler and lookup faults were run before commit 0c5339f, which added the
+31-bit LFSR to the scheduler and renamed its signals. The lookup's signals
+were renamed later as well, and neither set has been run again.
 
 ======== ============================================================ ======================= ==========
 Unit     Fault                                                        Failing property        Step
