@@ -206,8 +206,8 @@ the ABC mapping described below.
 The meter is smaller than the size above which the flow keeps a module, so
 its cells are counted with the top level (189 cells with the reset
 synchronizer). The fair-share controller had 20,286 cells and 1,121 flops
-with eight averaging and step datapaths, and has 10,549 cells and 636 flops
-with the one shared datapath.
+with eight averaging and step datapaths, and 10,549 cells and 636 flops with
+the one shared datapath on commit 7bb1193, before the held and seen flags.
 
 The configuration had 31,909 cells in ``make synth`` on commit 568f43f,
 before its class profiles and new window shift were registered, and 35,893
@@ -239,12 +239,13 @@ Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC  
 ``brc_afd_counters``  450b4e7 13,266  +122.3  +91.6   +275.1  +25.4   152.6-172.2   84.8-97.9     0
 way bank              3e65a18 2,567   +164.5  +37.1   +294.8  +34.2   311.4-560.2   207.3-343.2   0
 ``brc_afd_fairshare`` 4d285f6 12,770  +93.5   +91.5   +262.2  +27.6   115.8-140.0   63.9-80.0     0
+rest of the store     107d410 10,005  +44.8   +54.9   +20.7   -6.9                                  0
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
 
 The configuration has no finished layout on the current RTL. Its run on
 commit 618cb9d was in detailed routing when the work stopped, so no figure
-is given for it, and an earlier run on the first revision of the change was
-stopped in detailed routing when ``WIN_ALLOW`` was removed.
+is given for it. An earlier run on the first revision of the drop rule
+change was stopped in detailed routing when that revision was replaced.
 
 The way bank is ``brc_afd_store_bank`` with its 16 macros, laid out again
 with unchanged RTL for the abstract of the third store attempt, with the
@@ -272,11 +273,11 @@ bank 3's clock about 300 ps after the others. The second setup mirrors two
 banks, places the clock and S8 pins at the middle of the store and uses
 small register clock clusters, and ``syn/store_clock.tcl`` adds two buffers
 at the root of the register tree so that the bank clock pins lead the store
-registers. Its layout on commit 107d410 has 10,005 cells and no DRC
-violation, and meets setup (WC +44.8, BC +20.7 ps) and WC hold (+54.9 ps).
-It misses BC hold at 18 bank inputs by 0.4 to 6.9 ps, because the
-unbuffered last wires to the bank clock pins (about 250 µm) make the bank
-clocks later after extraction than estimated.
+registers. Its layout on commit 107d410 is the last row of the table
+above, whose clock latency was not recorded. It meets setup and WC hold and
+misses BC hold at 18 bank inputs by 0.4 to 6.9 ps, because the unbuffered
+last wires to the bank clock pins (about 250 µm) make the bank clocks later
+after extraction than estimated.
 
 The third attempt raised the hold margin of this partition to 55 ps, because
 a padded bank input ends at the margin less the extraction error, however
