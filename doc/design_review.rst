@@ -9,10 +9,11 @@ fixes`_, and a second reading of the plan found the next six. The last two
 rows of that table were found later. The scrub starvation came up during
 implementation, and the unknown table after the init sweep was found by the
 gate-level X-start test. Each row gives the fault, its fix and the test or run
-that covers it. Tests are the
-top-level tests of ``make test``, listed in ``dv/tests``. Severity is high
-for a wrong verdict or lost state, medium for a wrong verdict in a corner or a
-budget miss, and low for a wrong figure in the plan.
+that covers it. Tests are the top-level tests of ``make test`` and
+``make experiments``, listed in ``dv/tests``. Severity is high for a wrong
+verdict or lost state, medium for a wrong verdict in a corner or a budget
+miss, and low for a wrong figure in the plan or a fault that shows only in
+simulation from unknown state or in a rare pattern.
 
 Faults and fixes
 ----------------
@@ -84,12 +85,13 @@ Faults and fixes
      - medium
      - Saturation at 2^28 - 1 is specified as the one exception to the count
        invariant. No flow can saturate at T_w = 2^14.
-     - ``ct_saturation``, ``saturate_ways``
+     - ``ct_saturation`` (T_w = 2^20), ``saturate_ways`` (2^18). No test
+       sends maximum-length descriptors in every cycle at 2^14.
    * - A smaller table does not bring the logic under 40,000 cells, because
        the table is all in macros.
      - medium
      - Layout runs unit by unit from one configuration and SDC.
-     - ``make synth`` cell report
+     - ``make synth`` cell report, ``make pnr`` unit by unit
    * - Two 64-bit key-addition rounds do not fit one stage.
      - medium
      - The hash is a two-round Feistel network on 32-bit halves with one
@@ -225,7 +227,8 @@ the requirements. Each case below was taken into the plan.
      - The configuration registers the profile at the end of S8 and the drop
        decision uses it in S9, where it used to register it itself, so the
        latency stays 13 cycles with 32 credits and a 32-entry FIFO.
-     - latency check of every top-level test in ``make test``
+     - latency check of every top-level test in ``make test``,
+       ``make formal`` (FIFO at depth 32)
 
 Review of the drop sampling and controller change
 -------------------------------------------------
@@ -258,8 +261,9 @@ rule was revised after each reading. Their cases are the last rows.
      - A 31-bit LFSR of prime period 2^31 - 1 leaps 16 steps per accepted
        descriptor and u is the 16 new bits, so a flow in any fixed rotation
        samples every state. ``LFSR_SEED`` is 31 bits wide and refuses zero.
-     - ``lfsr_rotation`` (rotations of 5, 15 and 17), ``scripts/lfsr_check.py``
-       in ``make test``
+     - ``lfsr_rotation`` (rotations of 5, 15 and 17), also run once on
+       commit 3e65a18 with the 16-bit LFSR, ``scripts/lfsr_check.py`` in
+       ``make test``
    * - u can be zero. Sixteen zero bits in a row occur 2^15 - 1 times in a
        period of 2^31 - 1, about once in 65,538 samples. With a 16-bit factor
        2^16 - u the product is zero, and a descriptor above its allotment is
@@ -287,8 +291,8 @@ rule was revised after each reading. Their cases are the last rows.
      - A first revision applied drop_r only while the current count was
        above the allotment of the elapsed part of the window. It was
        reviewed and measured, and it let the AIMD sources of
-       ``exp_weighted_aimd`` run above their allotments (21.2% on seed 1),
-       so it was removed. The lag itself is not fixed, and the weighted
+       ``exp_weighted_aimd`` run above their allotments (21.2% on seed 1 in
+       ``make test``), so it was removed. The lag itself is not fixed, and the weighted
        target with halving sources is listed as missed. The held flags
        remove the climb of AR that the lag set off.
      - ``exp_weighted_halving``, ``exp_weighted_paper``,
@@ -342,7 +346,8 @@ rule was revised after each reading. Their cases are the last rows.
      - None in the rule, because a hold bit from R is the fault of the row
        above. The behaviour is stated in the interface specification, and
        the efficiency of the experiments is measured.
-     - ``exp_sixteen`` (efficiency 0.9538), ``exp_weighted_halving``
+     - ``exp_sixteen`` (efficiency 0.9538 in ``make test``),
+       ``exp_weighted_halving``
    * - With ``TUPD_CFG`` below 13, held descriptors stamped before a step
        can count for the next two steps, so AR can rise two increments past
        the level at which it stops binding. A flow held only by a floor
