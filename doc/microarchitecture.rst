@@ -608,9 +608,9 @@ Registered profile read
 The configuration selects the profile tables of bank ``lk_s8_prof_bank``,
 picks entry ``lk_s8_prof`` and registers its weight and floor at the end of
 S8. The drop decision uses ``cfg_s9_weight`` and ``cfg_s9_floor`` in S9 as
-they are, so the latency stays 13 cycles. The last
-op stamped with the old bank is stamped in b and reads its profile at the
-end of b+8, five cycles before the refill.
+they are, so the latency stays 13 cycles. The last op stamped with the old
+bank is stamped in b and reads its profile at the end of b+8, five cycles
+before the refill.
 
 Working key and age limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -750,12 +750,13 @@ visited class's limits for the next cycle. The integer part of
 comparisons only choose between the two clamped values and enable the write.
 A step at or above QMAX always writes the decrease. A step below QMIN writes
 the increase only when the held flag of the visited class is set or no
-descriptor of the class was seen in this or the last window, and is
-otherwise treated as a step between the limits. Both flags are selected with
-``fs_class`` and gate the QMIN comparison on the write enable only. The choice is written as and-or rather than as a mux, because
-synthesis otherwise shares the two carry chains behind one mux and places the
-queue comparisons ahead of them. The longest path is a shifter, a 24-bit carry
-chain, a 25-bit comparison and two levels of selection.
+descriptor of the class was seen in this or the last window, and is otherwise
+treated as a step between the limits. Both flags are selected with
+``fs_class`` and gate the QMIN comparison on the write enable only. The choice
+is written as and-or rather than as a mux, because synthesis otherwise shares
+the two carry chains behind one mux and places the queue comparisons ahead of
+them. The longest path is a shifter, a 24-bit carry chain, a 25-bit comparison
+and two levels of selection.
 
 A class that does not move in the cycle, the visited class included when its
 step flag is clear, its average lies between QMIN and QMAX, or its average is
@@ -796,26 +797,25 @@ Scheduler details
 
 A forced slot is still given by priority, so when a flush marker already
 waits, a command that becomes due also forces the cycle before its own
-deadline, and both meet their bounds. A marker written in the last two
-cycles of a command's wait can take the command's forced slot, and the
-command then starts in w+33. A flush visit forces the slot 32 cycles after
-the marker or the previous visit, or 31 cycles when a command waits, so that
-the command goes first. A command written in the last two cycles can still
-take the forced slot, and the visit then comes 33 cycles after the previous
-one. The slot forced by a late scrub pass (``sch_scrub_late`` with
-``sch_scrub_phase`` at 3) takes the scrub visit ahead of the flush visit,
-because back-to-back flushes would otherwise keep a flush sweep running and
-the scrub pass would never end. The flush visit then follows in the next
-cycle, so it can come as late as 34 cycles after the previous one. Markers,
-commands and init visits stay ahead of the scrub in every slot. An init
-start drops a running flush sweep, because the init clears every set, while
-a scrub pass carries on through an init sweep. A scrub start boundary during
-a running pass restarts the pass at set 0. The LFSR takes ``cfg_seed`` in T0
-through a first-cycle flag, so it does not depend on a reset constant. The
-16-step leap is one XOR network of the 31-bit state, and the operation word
-carries bits [15:0] of the state before the leap. A
-read command carries zero in SIG[63:14], init set visits carry class 0, and
-empty slots carry the full stamp with kind NONE.
+deadline, and both meet their bounds. A marker written in the last two cycles
+of a command's wait can take the command's forced slot, and the command then
+starts in w+33. A flush visit forces the slot 32 cycles after the marker or
+the previous visit, or 31 cycles when a command waits, so that the command
+goes first. A command written in the last two cycles can still take the forced
+slot, and the visit then comes 33 cycles after the previous one. The slot
+forced by a late scrub pass (``sch_scrub_late`` with ``sch_scrub_phase`` at 3)
+takes the scrub visit ahead of the flush visit, because back-to-back flushes
+would otherwise keep a flush sweep running and the scrub pass would never end.
+The flush visit then follows in the next cycle, so it can come as late as 34
+cycles after the previous one. Markers, commands and init visits stay ahead of
+the scrub in every slot. An init start drops a running flush sweep, because
+the init clears every set, while a scrub pass carries on through an init
+sweep. A scrub start boundary during a running pass restarts the pass at
+set 0. The LFSR takes ``cfg_seed`` in T0 through a first-cycle flag, so it does
+not depend on a reset constant. The 16-step leap is one XOR network of the
+31-bit state, and the operation word carries bits [15:0] of the state before
+the leap. A read command carries zero in SIG[63:14], init set visits carry
+class 0, and empty slots carry the full stamp with kind NONE.
 
 ``sch_init_start`` and ``sch_flush_busy`` are flops. An init start ends a
 running flush sweep in the cycle in which visit 0 is stamped, from the
