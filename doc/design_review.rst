@@ -85,8 +85,9 @@ Faults and fixes
      - medium
      - Saturation at 2^28 - 1 is specified as the one exception to the count
        invariant. No flow can saturate at T_w = 2^14.
-     - ``ct_saturation`` (T_w = 2^20), ``saturate_ways`` (2^18). No test
-       sends maximum-length descriptors in every cycle at 2^14.
+     - ``ct_saturation`` (T_w = 2^20), ``saturate_ways`` (2^18), and
+       ``ct_max_length``, which sends 16,383-byte descriptors in every cycle
+       at T_w = 2^14 and sees every count peak at 2^28 - 2^14.
    * - A smaller table does not bring the logic under 40,000 cells, because
        the table is all in macros.
      - medium
