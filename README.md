@@ -274,6 +274,18 @@ Each item is one open point and its reason.
 - The entry, row, rate, operation and result widths are defined twice, as
   macros for the ANSI port headers and from their fields in the localparam
   files, and only lint ties the two together.
+- The scheduler's slack for a forced flush slot adds the waiting flush
+  marker, which is always zero when it counts, because a `FLUSH` write is
+  refused while a marker waits or a flush sweep runs. The term is kept so
+  that the scheduler keeps its layout, and costs one adder input.
+- Some ports of the lookup unit keep short names: the command results
+  `lk_cres_*`, which cross to the configuration, the profile fields
+  (`lk_s7_prof`, `lk_s7_dprof`, `lk_s7_sprof`), `lk_s3_hset`, `lk_s3_htag`
+  and `mtr_s7_rate`. Renaming the ports at the unit's edge would change the
+  pins of its kept layout.
+- `make experiments` fails, because its two experiments miss the weighted
+  target or cannot decide it (see above), and they are not in the list of
+  known failures that `make test` excuses.
 - `make ci` is not shown to run within the half hour aimed at. Its only run
   in `.ci/run` from a clean clone, on commit 616f97c, ran beside three
   layouts and the gate-level runs on the same eight cores, and its mutant
