@@ -278,11 +278,11 @@ Each item is one open point and its reason.
   marker, which is always zero when it counts, because a `FLUSH` write is
   refused while a marker waits or a flush sweep runs. The term is kept so
   that the scheduler keeps its layout, and costs one adder input.
-- Some ports of the lookup unit keep short names: the command results
-  `lk_cres_*`, which cross to the configuration, the profile fields
-  (`lk_s7_prof`, `lk_s7_dprof`, `lk_s7_sprof`), `lk_s3_hset`, `lk_s3_htag`
-  and `mtr_s7_rate`. Renaming the ports at the unit's edge would change the
-  pins of its kept layout.
+- Some ports keep short names. The command results `lk_cres_*` cross from
+  the lookup to the configuration, and renaming them would change the pins
+  of the lookup's kept layout. The submodule ports `lk_s7_prof`,
+  `lk_s7_dprof`, `lk_s7_sprof`, `lk_s3_hset`, `lk_s3_htag` and `mtr_s7_rate`
+  inside the lookup were not renamed.
 - `make experiments` fails, because its two experiments miss the weighted
   target or cannot decide it (see above), and they are not in the list of
   known failures that `make test` excuses.
