@@ -47,6 +47,9 @@ DEFAULT_TEST = "rand_mix"
 # seconds of one test run; the testbench's own cycle watchdog ends a hung run long before
 TEST_LIMIT = 1800
 RANDOM_BYTES = 1 << 20
+RESULTS = "results.tsv"
+RESULT_FIELDS = ["id", "unit", "test", "result", "waived"]
+RESULT_TEXT = {"equivalent": "equivalent (eqy)"}
 
 
 def unit_of(path):
@@ -252,13 +255,15 @@ def build_sim(work, epoch, args, jobs=None):
 def test_fails(work, test, log):
     """True when the test fails, False when it passes and None on a wall-clock time-out."""
     try:
+        # stderr goes into the same stream, so that the log keeps the order of the first failure
         run = subprocess.run([str(work / "obj/sim"), f"+TEST={test}", "+SEED=1", "+verilator+rand+reset+2",
                               f"+LOGDIR={work}"],
-                             cwd=work, capture_output=True, text=True, timeout=TEST_LIMIT)
+                             cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                             timeout=TEST_LIMIT)
     except subprocess.TimeoutExpired:
         log.write_text(f"wall-clock time-out after {TEST_LIMIT} s\n")
         return None
-    log.write_text(run.stdout + run.stderr)
+    log.write_text(run.stdout)
     return run.returncode != 0 or "FAILED" in run.stdout or "PASSED" not in run.stdout
 
 
@@ -353,6 +358,9 @@ def run(args):
     rows = [r for r in table if (not args.ci or r["unit"] in enabled) and (not args.only or r["id"] in args.only)]
     waived = read_reasons(table_folder / "waivers.txt")
     equivalent = read_reasons(table_folder / "equivalent.txt")
+    results_file = args.build / RESULTS
+    if results_file.exists():
+        results_file.unlink()
     failures = 0
     # a mutant counts as killed only by a test that the unchanged design passes
     broken = baseline(rows, args)
@@ -363,18 +371,108 @@ def run(args):
         return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         results = list(pool.map(lambda row: run_one(row, args), rows))
+    records = []
     for row, result in zip(rows, results):
         note = ""
+        waiver = "no"
         if result == "survived" and row["id"] in equivalent:
             result = "equivalent" if prove_equivalent(row, args) else "survived, equivalence not proved"
         if result not in ("killed", "equivalent"):
             if row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
+                waiver = "yes"
             else:
                 failures += 1
         print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {result}{note}")
+        records.append({"id": row["id"], "unit": row["unit"], "test": row["test"], "result": result,
+                        "waived": waiver})
+    # written last, so that only a finished run has it
+    with results_file.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=RESULT_FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(records)
     print(f"{len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
+
+
+# names of the bound checkers as the results table gives them
+CHECKERS = {
+    "brc_afd_config_chk": "configuration checker",
+    "brc_afd_counters_chk": "counter checker",
+    "brc_afd_decide_chk": "drop decision checker",
+    "brc_afd_fairshare_chk": "fair-share checker",
+    "brc_afd_fwd_chk": "forwarding checker",
+    "brc_afd_lookup_chk": "lookup checker",
+    "brc_afd_meter_chk": "meter checker",
+    "brc_afd_sched_chk": "scheduler checker",
+    "brc_afd_store_chk": "store checker",
+    "brc_afd_top_chk": "top-level checker",
+    "brc_fifo_chk": "FIFO checker",
+}
+CHECKER_FAIL = re.compile(r"%Error: \S*?(\w+_chk)\.sv:\d+: Assertion failed")
+BENCH_ERROR = re.compile(r"^\[\d+ t=\d+\] ERROR (.*)$")
+# messages of the testbench's own port checks, everything else comes from the test
+WATCHDOG = re.compile(r"watchdog: ")
+APB_CHECK = re.compile(r"(timed )?apb[ _]")
+VERDICT_CHECK = re.compile(r"verdict |vrd_valid |model record |model shared verdict |flow \w+ dropped within "
+                           r"|desc_ready |more than 32 |output not low in reset|\d+ descriptors or flush writes ")
+
+
+def stopped_by(log):
+    """Name the check that reported the first failure in a test log, or None."""
+    if not log.exists():
+        return None
+    text = log.read_text(errors="replace")
+    if "PASSED" in text and "FAILED" not in text:
+        return None
+    for line in text.splitlines():
+        checker = CHECKER_FAIL.search(line)
+        if checker:
+            return CHECKERS.get(checker.group(1), checker.group(1))
+        error = BENCH_ERROR.match(line)
+        if error:
+            message = error.group(1)
+            if WATCHDOG.match(message):
+                return "cycle watchdog"
+            if APB_CHECK.match(message):
+                return "scoreboard (APB)"
+            if VERDICT_CHECK.match(message):
+                return "scoreboard (verdict)"
+            return "test check"
+    return None
+
+
+def report(args):
+    results_file = args.build / RESULTS
+    if not results_file.exists():
+        print(f"no finished run in {args.build}", file=sys.stderr)
+        return 1
+    with results_file.open() as handle:
+        records = list(csv.DictReader(handle, delimiter="\t"))
+    rows = []
+    unknown = 0
+    for record in records:
+        result = RESULT_TEXT.get(record["result"], record["result"])
+        if record["waived"] == "yes":
+            result += ", waived"
+        stop = ""
+        if record["result"] == "killed":
+            stop = stopped_by(args.build / record["id"] / "run.log")
+            if stop is None:
+                print(f"{record['id']}: no failing check found in its log", file=sys.stderr)
+                stop = "unknown"
+                unknown += 1
+        rows.append((record["id"], f"``{record['test']}``", result, stop))
+    header = ("Row", "Test", "Result", "Stopped by")
+    widths = [max(len(cell) for cell in column) for column in zip(header, *rows)]
+    rule = "  ".join("=" * width for width in widths)
+    print(rule)
+    print("  ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip())
+    print(rule)
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    print(rule)
+    return 1 if unknown else 0
 
 
 def main():
@@ -397,8 +495,10 @@ def main():
     two.add_argument("--parallel", type=int, default=3)
     three = sub.add_parser("anchor")
     three.add_argument("--table", type=pathlib.Path, required=True)
+    four = sub.add_parser("report")
+    four.add_argument("--build", type=pathlib.Path, required=True)
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "anchor": anchor}[args.command](args)
+    return {"draw": draw, "run": run, "anchor": anchor, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":
