@@ -173,10 +173,10 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 
 | Unit | Commit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `brc_afd_lookup` | b60f4be | 18,926 | 2,723.5 | +89.1 | +81.0 | +255.7 | +25.0 | 0 | met; its RTL has only been renamed since, and `make equiv` proves the renamed lookup equivalent to commit 3e65a18 |
+| `brc_afd_lookup` | b60f4be | 18,926 | 2,723.5 | +89.1 | +81.0 | +255.7 | +25.0 | 0 | met; its RTL has only been renamed since, and `make equiv` proves the renamed lookup equivalent to commit 3e65a18, whose lookup is that of b60f4be |
 | `brc_afd_sched` | 0c5339f | 3,449 | 401.0 | +118.2 | +91.4 | +273.7 | +26.7 | 0 | met |
 | `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
-| `brc_afd_fairshare` | 4d285f6 | 12,770 | 1,432.4 | +93.5 | +91.5 | +262.2 | +27.6 | 0 | met |
+| `brc_afd_fairshare` | 4d285f6 | 12,770 | 1,432.4 | +93.5 | +91.5 | +262.2 | +27.6 | 0 | met; its arrival decode has since been selected by the valid, and `make equiv` proves the unit equivalent to commit 4d285f6 |
 | `brc_afd_meter` | 618cb9d | 279 | 35.5 | +107.8 | +90.4 | +270.4 | +28.1 | 0 | met |
 | `brc_afd_config` | 618cb9d | | | | | | | | not finished: in detailed routing when the work stopped; an earlier run on the first revision of the change, with `WIN_ALLOW`, was stopped in detailed routing when that register was removed |
 | `brc_afd_counters` | 450b4e7 | 13,266 | 1,640.8 | +122.3 | +91.6 | +275.1 | +25.4 | 0 | met; RTL unchanged since |
