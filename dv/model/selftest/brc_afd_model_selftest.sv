@@ -92,15 +92,20 @@ module brc_afd_model_selftest;
                                            last_mask, exp_mask));
   endfunction
 
-  // table command with the access of CMD_CTRL carried out in cycle t+9
-  function automatic void command(longint unsigned t, bit [63:0] sig, bit [31:0] arg,
-                                  bit [2:0] op);
+  // CMD_SIG_LO, CMD_SIG_HI and CMD_ARG written in cycles t, t+3 and t+6
+  function automatic void command_args(longint unsigned t, bit [63:0] sig, bit [31:0] arg);
     go(t);
     wr_ok(12'h080, sig[31:0]);
     go(t + 3);
     wr_ok(12'h084, sig[63:32]);
     go(t + 6);
     wr_ok(12'h088, arg);
+  endfunction
+
+  // table command with the access of CMD_CTRL carried out in cycle t+9
+  function automatic void command(longint unsigned t, bit [63:0] sig, bit [31:0] arg,
+                                  bit [2:0] op);
+    command_args(t, sig, arg);
     go(t + 9);
     wr_ok(12'h08c, {29'd0, op});
   endfunction
@@ -137,6 +142,13 @@ module brc_afd_model_selftest;
 
   function automatic bit [63:0] sig_at(bit [11:0] set, bit [51:0] tag);
     return afd_sig_for(KEY_RESET, set, tag);
+  endfunction
+
+  // new model out of reset, with every queue empty
+  function automatic void fresh_model(int unsigned epoch_w);
+    m = new(epoch_w);
+    qdepth = 0;
+    m.reset();
   endfunction
 
   // hash
@@ -362,9 +374,7 @@ module brc_afd_model_selftest;
     sig_d = sig_at(12'h500, 52'h6000);
     for (int k = 0; k < 5; k++) flush_sig[k] = sig_at(12'h456, 52'h5000 + 52'(k));
 
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
     m.reset();
 
     // reset sweep, with a command held behind it
@@ -717,18 +727,11 @@ module brc_afd_model_selftest;
   task automatic test_slots();
     bit [63:0] x;
 
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
 
     // a restarted sweep holds a marker and a command, which then take the next two slots
     x = sig_at(12'h777, 52'h7000);
-    go(4990);
-    wr_ok(12'h080, x[31:0]);
-    go(4993);
-    wr_ok(12'h084, x[63:32]);
-    go(4996);
-    wr_ok(12'h088, 32'h6);
+    command_args(4990, x, 32'h6);
     go(5000);
     wr_ok(12'h024, 32'h0bad_cafe);
     go(5010);
@@ -762,12 +765,7 @@ module brc_afd_model_selftest;
     x = m.sig_in_set(12'h777, 52'h7000);
     go(150200);
     desc(x, 6, 10);
-    go(150290);
-    wr_ok(12'h080, x[31:0]);
-    go(150293);
-    wr_ok(12'h084, x[63:32]);
-    go(150296);
-    wr_ok(12'h088, 32'h6);
+    command_args(150290, x, 32'h6);
     go(150300);
     wr_ok(12'h00c, 6);
     for (int i = 0; i < 32; i++) begin
@@ -871,9 +869,7 @@ module brc_afd_model_selftest;
     // marker forced in w+32, visit k in w+32+32k; command A written 10 cycles after visit 100
     // goes first in the forced slot before visit 101; command B written 31 cycles after visit 200
     // takes the slot of visit 201, which moves to the next cycle, so x = w+131,105
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
     forced.delete();
     go(4104);
     full_until(9999);
@@ -935,9 +931,7 @@ module brc_afd_model_selftest;
 
     // scrub every 16 windows of 2^14 cycles: the pass of epoch 16 runs from 311,296, gives way
     // to a flush sweep from 312,001 to 316,097 and makes its last visit in 319,496
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
     forced.delete();
     go(10);
     wr_ok(12'h018, 4);
@@ -1019,9 +1013,7 @@ module brc_afd_model_selftest;
     bit [23:0] ar_b1;
     int unsigned held_late;
 
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
     x = sig_at(12'h0aa, 52'h7777);
     y = sig_at(12'h0ab, 52'h7778);
     light = sig_at(12'h0ac, 52'h7779);
@@ -1164,9 +1156,7 @@ module brc_afd_model_selftest;
     bit [63:0] over;
     bit [63:0] idle;
 
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
     none = sig_at(12'h0c1, 52'h1);
     over = sig_at(12'h0c2, 52'h2);
     idle = sig_at(12'h0c3, 52'h3);
@@ -1293,9 +1283,7 @@ module brc_afd_model_selftest;
     bit [63:0] flow_q;
     bit [63:0] flow_f;
 
-    m = new(12);
-    qdepth = 0;
-    m.reset();
+    fresh_model(12);
     flow_u = sig_at(12'h010, 52'h1_0001);
     flow_p = sig_at(12'h020, 52'h2_0002);
     flow_q = sig_at(12'h030, 52'h3_0003);
@@ -1379,9 +1367,7 @@ module brc_afd_model_selftest;
     bit [63:0] pinned[4];
     bit [63:0] extra;
 
-    m = new(6);
-    qdepth = 0;
-    m.reset();
+    fresh_model(6);
     for (int i = 0; i < 4; i++) pinned[i] = sig_at(12'h0bb, 52'h100 + 52'(i));
     extra = sig_at(12'h0bb, 52'h104);
 
@@ -1407,8 +1393,7 @@ module brc_afd_model_selftest;
   endtask
 
   task automatic test_narrow_epoch();
-    m = new(6);
-    m.reset();
+    fresh_model(6);
     rd(12'h014, 15);
     rd(12'h018, 5);
     wr_err(12'h014, 16);
@@ -1419,8 +1404,7 @@ module brc_afd_model_selftest;
 
   task automatic test_speed();
     bit [63:0] sig;
-    m = new(12);
-    m.reset();
+    fresh_model(12);
     go(4104);
     for (int i = 0; i < 500000; i++) begin
       sig = {32'h5eed_0000, 18'd0, 14'($urandom_range(0, 16383))};
