@@ -121,6 +121,22 @@ package brc_afd_lfsr_tests_pkg;
     return 1.0 - real'(drop_samples(v)) / 65536.0;
   endfunction
 
+  virtual class lfsr_test extends brc_afd_test;
+    function new(string test_name);
+      super.new(test_name);
+    endfunction
+
+    // windows of 2^14 cycles and the AR of one class fixed, from the first commit on
+    task fix_share(int c, bit [23:0] ar);
+      set_window(14);
+      write_expect(cls_reg(c, TB_CLS_ARMIN), 32'(ar));
+      write_expect(cls_reg(c, TB_CLS_ARMAX), 32'(ar));
+      write_expect(TB_COMMIT, 1);
+      wait_init_done();
+      while (env.gen == 0) tick();
+    endtask
+  endclass
+
   // equal flows in a fixed rotation, one descriptor per cycle, at a fixed AR
   class stim_rotation extends lfsr_stim;
     bit [63:0] flows[$];
@@ -147,7 +163,7 @@ package brc_afd_lfsr_tests_pkg;
   // Each flow offers 100 bytes a cycle against an allotment of (256 * 6553600) >> 11 = 819,200
   // bytes per 2^14 cycles, half its rate. 12,000 descriptors a flow put the binomial spread of its
   // admitted bytes near 1/sqrt(12000) = 0.91% of their mean.
-  class test_lfsr_rotation extends brc_afd_test;
+  class test_lfsr_rotation extends lfsr_test;
     localparam bit [23:0] FIXED_AR = 24'd6553600;
     localparam int PER_FLOW = 12000;
 
@@ -183,12 +199,7 @@ package brc_afd_lfsr_tests_pkg;
       set_stim(stim);
 
       wait_t0();
-      set_window(14);
-      write_expect(cls_reg(0, TB_CLS_ARMIN), 32'(FIXED_AR));
-      write_expect(cls_reg(0, TB_CLS_ARMAX), 32'(FIXED_AR));
-      write_expect(TB_COMMIT, 1);
-      wait_init_done();
-      while (env.gen == 0) tick();
+      fix_share(0, FIXED_AR);
       stim.on = 1;
       while (stim.results.size() < rotation * PER_FLOW) tick();
 
@@ -246,7 +257,7 @@ package brc_afd_lfsr_tests_pkg;
   // A descriptor above its allotment with u = 0 must be dropped, because its factor 2^16 - u is
   // 2^16. Class 3 runs at AR = 800000, so Acur = (256 * 800000) >> 11 = 100,000 bytes, and ten
   // descriptors of 10,000 bytes and one of 1 byte end one byte above it, where only u = 0 drops.
-  class test_lfsr_zero_sample extends brc_afd_test;
+  class test_lfsr_zero_sample extends lfsr_test;
     localparam bit [23:0] FIXED_AR = 24'd800000;
 
     typedef struct {
@@ -279,12 +290,7 @@ package brc_afd_lfsr_tests_pkg;
       cases[3] = '{31'h0001_0000, 0, 1};
 
       wait_t0();
-      set_window(14);
-      write_expect(cls_reg(3, TB_CLS_ARMIN), 32'(FIXED_AR));
-      write_expect(cls_reg(3, TB_CLS_ARMAX), 32'(FIXED_AR));
-      write_expect(TB_COMMIT, 1);
-      wait_init_done();
-      while (env.gen == 0) tick();
+      fix_share(3, FIXED_AR);
 
       // one case in each window, the first with R of zero and the others with R one byte above
       // Aprev
@@ -360,7 +366,7 @@ package brc_afd_lfsr_tests_pkg;
     endfunction
   endclass
 
-  class test_lfsr_drop_pairs extends brc_afd_test;
+  class test_lfsr_drop_pairs extends lfsr_test;
     localparam bit [23:0] FIXED_AR = 24'd2048000;
     localparam int DESCRIPTORS = 150_000;
     localparam int FIRST_WINDOW = 16384;
@@ -389,12 +395,7 @@ package brc_afd_lfsr_tests_pkg;
       set_stim(stim);
 
       wait_t0();
-      set_window(14);
-      write_expect(cls_reg(1, TB_CLS_ARMIN), 32'(FIXED_AR));
-      write_expect(cls_reg(1, TB_CLS_ARMAX), 32'(FIXED_AR));
-      write_expect(TB_COMMIT, 1);
-      wait_init_done();
-      while (env.gen == 0) tick();
+      fix_share(1, FIXED_AR);
       stim.on = 1;
       while (stim.results.size() < FIRST_WINDOW + DESCRIPTORS) tick();
       expect_no_forced("lfsr_drop_pairs");
@@ -642,7 +643,7 @@ package brc_afd_lfsr_tests_pkg;
   // = 256,000. A new flow sends 509,300 bytes in one window and 300 bytes in every cycle from w-8
   // to w+8 of the next, where a seed write completes in w. The descriptor of w takes u from the
   // seed, so it is dropped on R with u = 0 and admitted with u = 65535.
-  class test_lfsr_seed_register extends brc_afd_test;
+  class test_lfsr_seed_register extends lfsr_test;
     localparam bit [23:0] FIXED_AR = 24'd2048000;
     localparam longint unsigned WINDOW = 16384;
 
@@ -716,12 +717,7 @@ package brc_afd_lfsr_tests_pkg;
       write_expect(TB_LFSR_SEED, 32'h8000_ace1);
       read_expect(TB_LFSR_SEED, 32'h0000_ace1);
 
-      set_window(14);
-      write_expect(cls_reg(1, TB_CLS_ARMIN), 32'(FIXED_AR));
-      write_expect(cls_reg(1, TB_CLS_ARMAX), 32'(FIXED_AR));
-      write_expect(TB_COMMIT, 1);
-      wait_init_done();
-      while (env.gen == 0) tick();
+      fix_share(1, FIXED_AR);
       wait_cycles(TB_LATENCY + 2);
 
       load_and_check(stim, 31'h0001_0000, 0);
