@@ -1148,6 +1148,22 @@ package brc_afd_tb_pkg;
       write_expect(TB_WIN_CFG, k);
     endtask
 
+    // every class queue depth held at one value
+    function void force_depths(bit [23:0] value);
+      foreach (env.q_force[c]) begin
+        env.q_force[c] = 1;
+        env.q_force_value[c] = value;
+      end
+    endfunction
+
+    task wait_flush_done(longint unsigned step = 200);
+      bit [31:0] status;
+      do begin
+        wait_cycles(step);
+        read_reg(TB_STATUS, status);
+      end while (status[3]);
+    endtask
+
     // table command through CMD_* and wait for its result
     task command(bit [2:0] op, bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0,
                  bit [13:0] index = 0, output bit [31:0] status);

@@ -423,11 +423,6 @@ package brc_afd_commit_tests_pkg;
       return (offset < 0) ? $sformatf("b%0d", offset) : $sformatf("b+%0d", offset);
     endfunction
 
-    function void index_log(ref int at_index[longint unsigned]);
-      at_index.delete();
-      foreach (stim.log[i]) at_index[stim.log[i].acc] = i;
-    endfunction
-
     function void check_items();
       int        at_index[longint unsigned];
       int        seen_flip;

@@ -70,10 +70,7 @@ package brc_afd_cov_tests_pkg;
       wait_window(1);
       wait_cycles(TB_LATENCY + 2);
 
-      foreach (env.q_force[c]) begin
-        env.q_force[c] = 1;
-        env.q_force_value[c] = 24'hff_ffff;
-      end
+      force_depths(24'hff_ffff);
       wait_cycles(3000);
       for (int c = 0; c < 8; c++) read_reg(TB_AR_STATUS + 12'(4 * c), ar);
       for (int c = 0; c < 8; c++)

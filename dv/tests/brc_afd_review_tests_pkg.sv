@@ -117,17 +117,30 @@ package brc_afd_review_tests_pkg;
       return 0;
     endfunction
 
-    // background flows that stay out of the sets a test arranges
-    function brc_afd_stim_pool make_background(int n, bit [7:0] class_mask, int unsigned load);
+    // background flows that stay out of the reserved sets under the given key
+    function brc_afd_stim_pool background_for(bit [63:0] key, int n, bit [7:0] class_mask,
+                                              int unsigned load);
       brc_afd_stim_pool pool;
       pool = new(env.rng.next64());
       while (pool.sigs.size() < n) begin
         bit [63:0] sig;
         sig = env.rng.next64();
-        if (!is_reserved(set_of(TB_KEY_RESET, sig))) pool.add_flow(sig, pool.pick_class(class_mask));
+        if (!is_reserved(set_of(key, sig))) pool.add_flow(sig, pool.pick_class(class_mask));
       end
       pool.load = load;
       return pool;
+    endfunction
+
+    // background flows that stay out of the sets a test arranges
+    function brc_afd_stim_pool make_background(int n, bit [7:0] class_mask, int unsigned load);
+      return background_for(TB_KEY_RESET, n, class_mask, load);
+    endfunction
+
+    // timed descriptors ahead of the pool
+    virtual function void make_stim(brc_afd_stim_pool pool);
+      stim = new(env);
+      stim.background = pool;
+      set_stim(stim);
     endfunction
 
     function bit [11:0] reserve_set();
@@ -169,14 +182,6 @@ package brc_afd_review_tests_pkg;
 
     task wait_verdicts(longint unsigned t);
       wait_until(t + TB_LATENCY + 2);
-    endtask
-
-    task wait_flush_done(longint unsigned step = 200);
-      bit [31:0] status;
-      do begin
-        wait_cycles(step);
-        read_reg(TB_STATUS, status);
-      end while (status[3]);
     endtask
 
     // command written so that it completes in cycle w; returns after its result is visible
@@ -295,9 +300,7 @@ package brc_afd_review_tests_pkg;
       pool.len_max = 1500;
       foreach (resident[i]) pool.add_flow(resident[i], res_cls[i]);
       foreach (overflow[i]) pool.add_flow(overflow[i], ovf_cls[i]);
-      stim = new(env);
-      stim.background = pool;
-      set_stim(stim);
+      make_stim(pool);
 
       // class A: default profile 1 (0.5), shared profile 2 (2.0); class B keeps profile 0 (1.0) for both
       wait_t0();
@@ -480,9 +483,7 @@ package brc_afd_review_tests_pkg;
       round_two.push_back(make_case(high_sets[5], '{2, 2, 2, 2}, '{0, 0, 0, 0}, '{0, 2, 7, 3, 2}));
 
       pool = make_background(300, 8'hff, 50);
-      stim = new(env);
-      stim.background = pool;
-      set_stim(stim);
+      make_stim(pool);
       start();
 
       // class 2 flushed first, so that the marks of the classes differ both ways
@@ -536,9 +537,7 @@ package brc_afd_review_tests_pkg;
       pool.add_random_flows(400);
       pool.len_min = 64;
       pool.len_max = 1500;
-      stim = new(env);
-      stim.background = pool;
-      set_stim(stim);
+      make_stim(pool);
       start();
       wait_cycles(2000);
       expect_no_forced("full load before the flush");
@@ -664,9 +663,7 @@ package brc_afd_review_tests_pkg;
         sigs_in_set(TB_KEY_RESET, sets[i], 1, sigs);
       end
       pool = make_background(300, 8'h3f, 15);
-      stim = new(env);
-      stim.background = pool;
-      set_stim(stim);
+      make_stim(pool);
 
       // age limit 4, a share of 1,024 bytes per window at weight 1 and 65,536 with profile 5
       wait_t0();
@@ -753,10 +750,8 @@ package brc_afd_review_tests_pkg;
 
       pool = new(seed);
       pool.add_random_flows(300);
-      stim = new(env);
-      stim.background = pool;
+      make_stim(pool);
       stim.background_on = 0;
-      set_stim(stim);
 
       // power-on: a descriptor offered from T0 and a seed write whose access cycle is T0
       stim.at_t0(64'h0000_0000_dead_beef, 3'd2, 14'd700);
@@ -994,9 +989,7 @@ package brc_afd_review_tests_pkg;
       end
       for (int i = 0; i < 5; i++) route_sets.push_back(reserve_set());
       pool = make_background(300, 8'hff, 40);
-      stim = new(env);
-      stim.background = pool;
-      set_stim(stim);
+      make_stim(pool);
 
       // small share so that counts show in the verdicts; profile 3 of weight 8
       wait_t0();
@@ -1152,9 +1145,7 @@ package brc_afd_review_tests_pkg;
       reserved.push_back(12'd4090);
       foreach (reserved[i]) sigs_in_set(TB_KEY_RESET, reserved[i], 1, sigs);
       pool = make_background(400, 8'h3f, 100);
-      stim = new(env);
-      stim.background = pool;
-      set_stim(stim);
+      make_stim(pool);
 
       // a share of 1,024 bytes per window, so a count carried over from window 1 drops
       wait_t0();
@@ -1299,25 +1290,12 @@ package brc_afd_review_tests_pkg;
       wait_cycles(TB_LATENCY + 2);
     endtask
 
-    function void make_stim(brc_afd_stim_pool pool);
+    // planned descriptors and held cycles ahead of the pool
+    virtual function void make_stim(brc_afd_stim_pool pool);
       plan = new(env);
       plan.background = pool;
       stim = plan;
       set_stim(plan);
-    endfunction
-
-    // background flows that stay out of the reserved sets under the given key
-    function brc_afd_stim_pool background_for(bit [63:0] key, int n, bit [7:0] class_mask,
-                                              int unsigned load);
-      brc_afd_stim_pool pool;
-      pool = new(env.rng.next64());
-      while (pool.sigs.size() < n) begin
-        bit [63:0] sig;
-        sig = env.rng.next64();
-        if (!is_reserved(set_of(key, sig))) pool.add_flow(sig, pool.pick_class(class_mask));
-      end
-      pool.load = load;
-      return pool;
     endfunction
 
     function bit [51:0] tag_of(bit [63:0] key, bit [63:0] sig);
@@ -1329,6 +1307,19 @@ package brc_afd_review_tests_pkg;
 
     function bit [13:0] length();
       return 14'(env.rng.range(64, 1500));
+    endfunction
+
+    // a descriptor of a background flow in cycle t
+    function void send_background(longint unsigned t, bit exact = 1);
+      int k;
+      k = int'(env.rng.below(plan.background.sigs.size()));
+      plan.send(t, plan.background.sigs[k], plan.background.classes[k], length(), exact);
+    endfunction
+
+    // a descriptor of another set (mode 0), an idle cycle (mode 1) or either at random
+    function void fill(longint unsigned t, int mode);
+      if (mode == 1 || (mode == 2 && env.rng.chance(30))) plan.hold(t);
+      else send_background(t);
     endfunction
 
     function int unsigned epoch_of(longint unsigned window);
@@ -1461,11 +1452,16 @@ package brc_afd_review_tests_pkg;
       end
     endtask
 
+    function void index_log(ref int at_index[longint unsigned]);
+      at_index.delete();
+      foreach (stim.log[i]) at_index[stim.log[i].acc] = i;
+    endfunction
+
     // every exactly planned descriptor accepted in its own cycle
     function void check_planned(string what);
       int at_index[longint unsigned];
       int missed;
-      foreach (stim.log[i]) at_index[stim.log[i].acc] = i;
+      index_log(at_index);
       foreach (plan.sent[i]) begin
         int k;
         if (!plan.sent[i].exact) continue;
@@ -1489,7 +1485,6 @@ package brc_afd_review_tests_pkg;
     bit [63:0] flows    [$];
     bit [2:0]  flow_cls [$];
     bit [11:0] flow_set [$];
-    brc_afd_stim_pool pool;
 
     function new();
       super.new("review_flow_distance");
@@ -1509,17 +1504,6 @@ package brc_afd_review_tests_pkg;
       flow_set.push_back(set);
       per_set[set]++;
       return flows.size() - 1;
-    endfunction
-
-    // a descriptor of another set (mode 0), an idle cycle (mode 1) or either at random
-    function void fill(longint unsigned t, int mode);
-      int k;
-      if (mode == 1 || (mode == 2 && env.rng.chance(30))) begin
-        plan.hold(t);
-      end else begin
-        k = int'(env.rng.below(pool.sigs.size()));
-        plan.send(t, pool.sigs[k], pool.classes[k], length());
-      end
     endfunction
 
     // flow x at t and t+d, and again d2 cycles later unless d2 is zero; returns the last cycle
@@ -1548,8 +1532,9 @@ package brc_afd_review_tests_pkg;
     endtask
 
     virtual task body();
-      longint unsigned last;
-      int              straddles;
+      brc_afd_stim_pool pool;
+      longint unsigned  last;
+      int               straddles;
 
       for (int i = 0; i < 24; i++) begin
         bit [11:0] set;
@@ -1610,9 +1595,6 @@ package brc_afd_review_tests_pkg;
   // Flows of the sixteen sets of one location row, and of one set, at every distance from 1 to 6, in
   // dense traffic with table commands, after a hash key sweep and across an AGE_LIMIT sweep under
   // traffic. A second row that no traffic touches is read back cleared after each sweep.
-  // Flows of the sixteen sets of one location row, and of one set, at every distance from 1 to 6, in
-  // dense traffic with table commands, after a hash key sweep and across an AGE_LIMIT sweep under
-  // traffic. A second row that no traffic touches is read back cleared after each sweep.
   class test_location_row extends table_test;
     bit [63:0]        key;
     bit [7:0]         row;
@@ -1621,7 +1603,6 @@ package brc_afd_review_tests_pkg;
     bit [2:0]         flow_cls [$];
     int               in_set   [16][$];
     bit [63:0]        commands [$];
-    brc_afd_stim_pool pool;
 
     function new();
       super.new("review_location_row");
@@ -1633,16 +1614,6 @@ package brc_afd_review_tests_pkg;
 
     function bit [11:0] row_set(int slot);
       return {row, 4'(slot)};
-    endfunction
-
-    function void fill(longint unsigned t);
-      int k;
-      if (env.rng.chance(30)) begin
-        plan.hold(t);
-      end else begin
-        k = int'(env.rng.below(pool.sigs.size()));
-        plan.send(t, pool.sigs[k], pool.classes[k], length());
-      end
     endfunction
 
     function int flow_in(int slot);
@@ -1664,7 +1635,7 @@ package brc_afd_review_tests_pkg;
         b = flow_in(other);
       end
       plan.send(t, flows[a], flow_cls[a], length());
-      for (int i = 1; i < d; i++) fill(t + 64'(i));
+      for (int i = 1; i < d; i++) fill(t + 64'(i), 2);
       plan.send(t + 64'(d), flows[b], flow_cls[b], length());
       return t + 64'(d);
     endfunction
@@ -1679,9 +1650,7 @@ package brc_afd_review_tests_pkg;
           x = int'(env.rng.below(flows.size()));
           plan.send(t + 64'(i), flows[x], flow_cls[x], length(), 0);
         end else if (r < 92) begin
-          int k;
-          k = int'(env.rng.below(pool.sigs.size()));
-          plan.send(t + 64'(i), pool.sigs[k], pool.classes[k], length(), 0);
+          send_background(t + 64'(i), 0);
         end else begin
           plan.hold(t + 64'(i));
         end
@@ -1742,8 +1711,9 @@ package brc_afd_review_tests_pkg;
     endtask
 
     virtual task body();
-      longint unsigned w;
-      longint unsigned sweep_end;
+      brc_afd_stim_pool pool;
+      longint unsigned  w;
+      longint unsigned  sweep_end;
 
       key = env.rng.next64();
       row = 8'(env.rng.below(256));
@@ -1869,10 +1839,7 @@ package brc_afd_review_tests_pkg;
 
       // empty queues hold every AR at ARMAX until a commit moves the limits
       wait_t0();
-      foreach (env.q_force[c]) begin
-        env.q_force[c] = 1;
-        env.q_force_value[c] = 24'h00_0000;
-      end
+      force_depths(24'h00_0000);
       start(14);
       committed();
 
@@ -1985,10 +1952,7 @@ package brc_afd_review_tests_pkg;
         write_expect(cls_reg(c, TB_CLS_QMAX), 32'(QMAX));
         write_expect(cls_reg(c, TB_CLS_CTRL), 32'(SHIFT | (SHIFT << 4)));
       end
-      foreach (env.q_force[c]) begin
-        env.q_force[c] = 1;
-        env.q_force_value[c] = 24'h00_0000;
-      end
+      force_depths(24'h00_0000);
       start(14);
       committed();
       read_expect(TB_TUPD_CFG, 8);

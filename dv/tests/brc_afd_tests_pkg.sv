@@ -643,14 +643,6 @@ package brc_afd_tests_pkg;
       return 120_000;
     endfunction
 
-    task wait_flush_done();
-      bit [31:0] status;
-      do begin
-        wait_cycles(200);
-        read_reg(TB_STATUS, status);
-      end while (status[3]);
-    endtask
-
     virtual task body();
       brc_afd_stim_pool        pool;
       bit               [63:0] sigs   [$];
@@ -862,10 +854,7 @@ package brc_afd_tests_pkg;
       set_stim(pool);
       start(14, 16);
       wait_window(1);
-      foreach (env.q_force[c]) begin
-        env.q_force[c] = 1;
-        env.q_force_value[c] = 24'hff_ffff;
-      end
+      force_depths(24'hff_ffff);
       wait_cycles(6000);
       expect_ar(8'h00, "under a saturated queue");
 
@@ -1290,10 +1279,7 @@ package brc_afd_tests_pkg;
       write_expect(TB_FLUSH, 1);
       wait_cycles(TB_SLOT_WAIT + 10);
       pool.load = 50;
-      do begin
-        wait_cycles(500);
-        read_reg(TB_STATUS, status);
-      end while (status[3]);
+      wait_flush_done(500);
       wait_cycles(1000);
     endtask
   endclass
