@@ -1074,6 +1074,15 @@ package brc_afd_tb_pkg;
       env.stim = s;
     endfunction
 
+    // pool of random flows drawn from the test seed, set as the stimulus
+    function brc_afd_stim_pool random_pool(int flows, bit [7:0] class_mask = 8'hff);
+      brc_afd_stim_pool pool;
+      pool = new(seed);
+      pool.add_random_flows(flows, class_mask);
+      set_stim(pool);
+      return pool;
+    endfunction
+
     task apb_wait(int id, output bit err, output bit [31:0] rdata);
       while (!env.apb_rsp[id].done) @(env.tick_ev);
       err   = env.apb_rsp[id].err;

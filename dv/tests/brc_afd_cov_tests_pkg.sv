@@ -55,10 +55,8 @@ package brc_afd_cov_tests_pkg;
     virtual task body();
       brc_afd_stim_pool        pool;
       bit               [31:0] ar;
-      pool = new(seed);
-      pool.add_random_flows(200);
+      pool = random_pool(200);
       pool.load = 40;
-      set_stim(pool);
 
       // inc shift 15, dec shift 1, average shift 2
       wait_t0();
@@ -105,9 +103,7 @@ package brc_afd_cov_tests_pkg;
       longint unsigned         deadline;
       longint unsigned         gap_min;
       int                      first;
-      pool = new(seed);
-      pool.add_random_flows(300);
-      set_stim(pool);
+      pool = random_pool(300);
       wait_t0();
       write_expect(TB_SCRUB_CFG, 4);
       start(14);
@@ -232,11 +228,9 @@ package brc_afd_cov_tests_pkg;
       bit               [23:0] armin;
       bit               [23:0] armax;
       rng = new(seed * 11 + 7);
-      pool = new(seed);
-      pool.add_random_flows(600);
+      pool = random_pool(600);
       pool.fresh_percent = 5;
       pool.len_big_percent = 2;
-      set_stim(pool);
       start();
 
       for (int round = 0; round < 6; round++) begin
