@@ -1173,29 +1173,36 @@ package brc_afd_tb_pkg;
       end while (status[3]);
     endtask
 
-    // table command through CMD_* and wait for its result
-    task command(bit [2:0] op, bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0,
-                 bit [13:0] index = 0, output bit [31:0] status);
-      bit err;
+    task command_args(bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0,
+                      bit [13:0] index = 0);
       write_expect(TB_CMD_SIG_LO, sig[31:0]);
       write_expect(TB_CMD_SIG_HI, sig[63:32]);
       write_expect(TB_CMD_ARG, {2'b0, index, 7'b0, pin, profile, 1'b0, cls});
+    endtask
+
+    // CMD_STATUS polled until the command is no longer busy
+    task wait_command(output bit [31:0] status);
+      do read_reg(TB_CMD_STATUS, status); while (status[0]);
+    endtask
+
+    task command_results();
+      bit [31:0] data;
+      for (bit [11:0] a = TB_CMD_RES_TAG_LO; a <= TB_CMD_RES_CPREV; a += 4) read_reg(a, data);
+    endtask
+
+    // table command through CMD_* and wait for its result
+    task command(bit [2:0] op, bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0,
+                 bit [13:0] index = 0, output bit [31:0] status);
+      command_args(sig, cls, profile, pin, index);
       write_expect(TB_CMD_CTRL, {29'b0, op});
-      do begin
-        read_reg(TB_CMD_STATUS, status);
-      end while (status[0]);
+      wait_command(status);
     endtask
 
     // command and its result registers, all checked by the model
     task command_full(bit [2:0] op, bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0,
                       bit pin = 0, bit [13:0] index = 0, output bit [31:0] status);
-      bit [31:0] data;
       command(op, sig, cls, profile, pin, index, status);
-      read_reg(TB_CMD_RES_TAG_LO, data);
-      read_reg(TB_CMD_RES_TAG_HI, data);
-      read_reg(TB_CMD_RES_FLAGS, data);
-      read_reg(TB_CMD_RES_CT, data);
-      read_reg(TB_CMD_RES_CPREV, data);
+      command_results();
     endtask
 
     task drain();

@@ -189,18 +189,7 @@ package brc_afd_review_tests_pkg;
       bit err;
       write_at(w, TB_CMD_CTRL, {29'b0, op}, err);
       if (err) fail($sformatf("CMD_CTRL write completing in %0d refused", w));
-      do read_reg(TB_CMD_STATUS, status); while (status[0]);
-    endtask
-
-    task command_args(bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0);
-      write_expect(TB_CMD_SIG_LO, sig[31:0]);
-      write_expect(TB_CMD_SIG_HI, sig[63:32]);
-      write_expect(TB_CMD_ARG, {23'b0, pin, profile, 1'b0, cls});
-    endtask
-
-    task command_results();
-      bit [31:0] data;
-      for (bit [11:0] a = TB_CMD_RES_TAG_LO; a <= TB_CMD_RES_CPREV; a += 4) read_reg(a, data);
+      wait_command(status);
     endtask
 
     // start cycle of the last command, as the model placed it
@@ -798,7 +787,7 @@ package brc_afd_review_tests_pkg;
       wait_verdicts(TB_INIT_VISITS + 10);
       check(forced_at(TB_INIT_VISITS), "no command slot straight after the sweep");
       expect_first(0, TB_INIT_VISITS + 1, "command written in T0");
-      do read_reg(TB_CMD_STATUS, data); while (data[0]);
+      wait_command(data);
       check(data[1] && !data[2] && data[29:16] == {2'd0, set_of(TB_KEY_RESET, 0)}, $sformatf(
             "install of signature 0 written in T0: status 0x%08h", data));
       command_results();

@@ -616,7 +616,7 @@ package brc_afd_tests_pkg;
       check(err, "CMD_CTRL write while busy accepted");
       write_expect(TB_CMD_CTRL, 0, 1);
       write_expect(TB_CMD_CTRL, 7, 1);
-      do read_reg(TB_CMD_STATUS, status); while (status[0]);
+      wait_command(status);
       wait_cycles(500);
     endtask
   endclass
@@ -911,16 +911,14 @@ package brc_afd_tests_pkg;
       wait_cycles(300);
       write_expect(TB_HASH_KEY_HI, 32'h1357_9bdf);
       w = env.tcycle;
-      write_expect(TB_CMD_SIG_LO, pool.sigs[0][31:0]);
-      write_expect(TB_CMD_SIG_HI, pool.sigs[0][63:32]);
-      write_expect(TB_CMD_ARG, {29'b0, pool.classes[0]});
+      command_args(pool.sigs[0], pool.classes[0]);
       write_expect(TB_CMD_CTRL, {29'b0, TB_OP_INSTALL});
       forced = env.n_forced;
       wait_until(w + TB_INIT_DELAY + TB_INIT_VISITS + 100);
       check(
           env.n_forced == forced + 1 && env.forced_cycles[$] == w + TB_INIT_DELAY + TB_INIT_VISITS,
           "command waiting for the sweep not started straight after it");
-      do read_reg(TB_CMD_STATUS, status); while (status[0]);
+      wait_command(status);
       check(!status[2], "install after the sweep failed");
       wait_cycles(3000);
     endtask
@@ -1186,7 +1184,7 @@ package brc_afd_tests_pkg;
       // a command while one is busy
       write_expect(TB_CMD_CTRL, {29'b0, TB_OP_READ});
       write_expect(TB_CMD_CTRL, {29'b0, TB_OP_READ}, 1);
-      do read_reg(TB_CMD_STATUS, status); while (status[0]);
+      wait_command(status);
 
       // a flush while one is busy
       write_expect(TB_FLUSH, 3);
@@ -1235,9 +1233,7 @@ package brc_afd_tests_pkg;
       expect_no_forced("full load");
 
       for (int n = 0; n < 4; n++) begin
-        write_expect(TB_CMD_SIG_LO, pool.sigs[n][31:0]);
-        write_expect(TB_CMD_SIG_HI, pool.sigs[n][63:32]);
-        write_expect(TB_CMD_ARG, {24'b0, 4'(n), 1'b0, pool.classes[n]});
+        command_args(pool.sigs[n], pool.classes[n], 4'(n));
         forced = env.n_forced;
         write_expect(TB_CMD_CTRL, {29'b0, (n % 2 == 0) ? TB_OP_INSTALL : TB_OP_LOOKUP});
         w = env.tcycle;
@@ -1248,7 +1244,7 @@ package brc_afd_tests_pkg;
               env.n_forced - forced,
               env.forced_cycles[$]
               ));
-        do read_reg(TB_CMD_STATUS, status); while (status[0]);
+        wait_command(status);
         wait_cycles(500);
       end
 
