@@ -653,6 +653,7 @@ package brc_afd_reconfig_tests_pkg;
     virtual task body();
       brc_afd_stim_pool pool;
       bit        [31:0] status;
+      bit        [63:0] built     [$];
       longint unsigned  b;
 
       share_of[0] = 0;
@@ -689,8 +690,8 @@ package brc_afd_reconfig_tests_pkg;
 
       for (int f = 0; f < FLOWS; f++) begin
         sets[f] = reserve_set();
-        sigs[f] = sig_for_set(TB_KEY_RESET, sets[f], 32'(env.rng.next64()), 20'(env.rng.next64()));
-        if (set_of(TB_KEY_RESET, sigs[f]) != sets[f]) fail("signature construction disagrees with afd_hash");
+        sigs_in_set(TB_KEY_RESET, sets[f], 1, built);
+        sigs[f] = built[f];
       end
       pool = make_background(300, 8'hfb, 100);
       pool.enabled = 0;

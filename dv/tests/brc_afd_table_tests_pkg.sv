@@ -239,12 +239,7 @@ package brc_afd_table_tests_pkg;
     endfunction
 
     function void at(longint unsigned t, bit [63:0] sig, bit [2:0] cls, bit [13:0] len);
-      table_desc_t d;
-      d.at  = t;
-      d.sig = sig;
-      d.cls = cls;
-      d.len = len;
-      timed.push_back(d);
+      timed.push_back('{t, sig, cls, len});
     endfunction
 
     function void add_flow(bit [63:0] sig, bit [2:0] cls);
@@ -325,6 +320,18 @@ package brc_afd_table_tests_pkg;
       env.observer = log;
     endfunction
 
+    // port log and table stimulus, with a pool of random flows of every class when flows is not 0
+    function stim_table new_stim(int unsigned edge_percent = 0, int flows = 0);
+      stim_table s;
+      attach_log();
+      s = new(env, seed);
+      for (int i = 0; i < flows; i++) s.add_flow(env.rng.next64(), 3'(env.rng.below(8)));
+      s.edge_percent = edge_percent;
+      s.pool_on = flows != 0;
+      set_stim(s);
+      return s;
+    endfunction
+
     function longint unsigned window_at(longint unsigned t);
       longint unsigned n;
       foreach (env.boundaries[i]) if (env.boundaries[i] < t) n++;
@@ -350,6 +357,15 @@ package brc_afd_table_tests_pkg;
       return rec;
     endfunction
 
+    // ct and cprev that a command started in s reports for a key, from the lengths accepted since from
+    function void expected_counts(bit [63:0] sig, bit [2:0] cls, longint unsigned from,
+                                  longint unsigned s, output longint unsigned ct,
+                                  output longint unsigned cprev);
+      count_record rec;
+      rec = counts_of(sig, cls, from, s - 1);
+      rec.report(window_at(s), ct, cprev);
+    endfunction
+
     function void verdicts_in(bit [63:0] sig, bit [2:0] cls, longint unsigned from,
                               longint unsigned to, ref table_verdict_t found[$]);
       found.delete();
@@ -359,20 +375,40 @@ package brc_afd_table_tests_pkg;
         found.push_back(log.verdicts[i]);
     endfunction
 
+    function void expect_in_way(table_verdict_t found[$], int way, bit [11:0] set, string what);
+      foreach (found[i])
+      check(!found[i].shared && found[i].flow == {2'(way), set}, $sformatf(
+            "%s: descriptor in %0d charged to shared %0b flow %0h, expected way %0d", what,
+            found[i].at, found[i].shared, found[i].flow, way));
+    endfunction
+
+    // CMD_SIG and CMD_ARG of the next command
+    task load_command(bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0,
+                      bit [13:0] index = 0);
+      write_expect(TB_CMD_SIG_LO, sig[31:0]);
+      write_expect(TB_CMD_SIG_HI, sig[63:32]);
+      write_expect(TB_CMD_ARG, {2'b0, index, 7'b0, pin, profile, 1'b0, cls});
+    endtask
+
     // w is the CMD_CTRL completion cycle
     task issue(bit [2:0] op, bit [63:0] sig, bit [2:0] cls, bit [3:0] profile, bit pin,
                bit [13:0] index, output bit [31:0] status, output longint unsigned w);
       int        id;
       bit        err;
       bit [31:0] data;
-      write_expect(TB_CMD_SIG_LO, sig[31:0]);
-      write_expect(TB_CMD_SIG_HI, sig[63:32]);
-      write_expect(TB_CMD_ARG, {2'b0, index, 7'b0, pin, profile, 1'b0, cls});
+      load_command(sig, cls, profile, pin, index);
       id = env.apb_post(1, TB_CMD_CTRL, {29'b0, op});
       apb_wait(id, err, data);
       if (err) fail($sformatf("CMD_CTRL write of op %0d refused", op));
       w = env.apb_rsp[id].complete_cycle;
       do read_reg(TB_CMD_STATUS, status); while (status[0]);
+    endtask
+
+    // look up of a key, and the cycle s in which it started
+    task look_up(bit [63:0] sig, bit [2:0] cls, output bit [31:0] status, output longint s);
+      longint unsigned w;
+      issue(TB_OP_LOOKUP, sig, cls, 0, 0, 0, status, w);
+      s = first_idle_from(w);
     endtask
 
     task read_result(output bit [31:0] flags, output bit [31:0] ct, output bit [31:0] cprev);
@@ -381,27 +417,27 @@ package brc_afd_table_tests_pkg;
       read_reg(TB_CMD_RES_CPREV, cprev);
     endtask
 
+    // snapshot counter n of the given width, low word first
+    task read_counter(int n, int width, output longint unsigned value);
+      bit [31:0] lo;
+      bit [31:0] hi;
+      read_reg(TB_SNAP_BASE + 12'(8 * n), lo);
+      read_reg(TB_SNAP_BASE + 12'(8 * n + 4), hi);
+      value = {hi, lo} & ((64'd1 << width) - 1);
+    endtask
+
     task snapshot(bit [2:0] cls, output longint unsigned w, output table_snap_t snap);
       int        id;
       bit        err;
-      bit [31:0] lo;
-      bit [31:0] hi;
+      bit [31:0] data;
       id = env.apb_post(1, TB_SNAP_CTRL, 32'(cls));
-      apb_wait(id, err, lo);
+      apb_wait(id, err, data);
       if (err) fail("SNAP_CTRL write refused");
       w = env.apb_rsp[id].complete_cycle;
-      read_reg(TB_SNAP_BASE, lo);
-      read_reg(TB_SNAP_BASE + 12'h004, hi);
-      snap.adm_pkt = {24'd0, hi[7:0], lo};
-      read_reg(TB_SNAP_BASE + 12'h008, lo);
-      read_reg(TB_SNAP_BASE + 12'h00c, hi);
-      snap.adm_byte = {16'd0, hi[15:0], lo};
-      read_reg(TB_SNAP_BASE + 12'h010, lo);
-      read_reg(TB_SNAP_BASE + 12'h014, hi);
-      snap.drp_pkt = {24'd0, hi[7:0], lo};
-      read_reg(TB_SNAP_BASE + 12'h018, lo);
-      read_reg(TB_SNAP_BASE + 12'h01c, hi);
-      snap.drp_byte = {16'd0, hi[15:0], lo};
+      read_counter(0, 40, snap.adm_pkt);
+      read_counter(1, 48, snap.adm_byte);
+      read_counter(2, 40, snap.drp_pkt);
+      read_counter(3, 48, snap.drp_byte);
     endtask
 
     function void accepted_totals(bit [2:0] cls, longint unsigned last, output longint unsigned pkts,
@@ -459,28 +495,24 @@ package brc_afd_table_tests_pkg;
       return 200_000;
     endfunction
 
-    task lookup_counts(bit [63:0] sig, string what, output longint unsigned ct_seen,
-                       output longint unsigned cprev_seen);
+    // look up whose counts match the lengths sent, with cprev a full window of maximum lengths
+    task lookup_full_window(bit [63:0] sig, string what);
       bit              [31:0] status;
       bit              [31:0] flags;
       bit              [31:0] ct;
       bit              [31:0] cprev;
-      longint unsigned        w;
       longint                 s;
       longint unsigned        exp_ct;
       longint unsigned        exp_cprev;
-      count_record            rec;
-      issue(TB_OP_LOOKUP, sig, 3'd0, 0, 0, 0, status, w);
+      look_up(sig, 3'd0, status, s);
       read_result(flags, ct, cprev);
-      s = first_idle_from(w);
       check(!status[2] && status[3] && s >= 0, $sformatf("%s: look up status 0x%08h", what, status));
-      rec = counts_of(sig, 3'd0, 0, longint'(s) - 1);
-      rec.report(window_at(s), exp_ct, exp_cprev);
+      expected_counts(sig, 3'd0, 0, 64'(s), exp_ct, exp_cprev);
       check(64'(ct) == exp_ct && 64'(cprev) == exp_cprev, $sformatf(
             "%s: ct %0d cprev %0d, expected %0d and %0d from the lengths sent", what, ct, cprev, exp_ct,
             exp_cprev));
-      ct_seen = 64'(ct);
-      cprev_seen = 64'(cprev);
+      check(64'(cprev) == WINDOW_14 * 64'(LEN_MAX), $sformatf(
+            "%s: cprev %0d, expected a full window of maximum lengths", what, cprev));
     endtask
 
     virtual task body();
@@ -489,9 +521,6 @@ package brc_afd_table_tests_pkg;
       bit              [63:0] solo;
       bit              [11:0] set;
       bit              [31:0] status;
-      longint unsigned        w;
-      longint unsigned        ct;
-      longint unsigned        cprev;
       longint unsigned        per_window[int];
       longint unsigned        peak_solo;
       longint unsigned        peak_shared;
@@ -503,9 +532,7 @@ package brc_afd_table_tests_pkg;
       int                     solo_flow;
       int                     bad;
 
-      attach_log();
-      stim = new(env, seed);
-      set_stim(stim);
+      stim = new_stim();
       set = 12'(env.rng.below(4096));
       sigs_in_set(TB_KEY_RESET, set, 7, set_sigs);
       do solo = env.rng.next64(); while (set_of(TB_KEY_RESET, solo) == set);
@@ -526,14 +553,10 @@ package brc_afd_table_tests_pkg;
 
       wait_window(3);
       wait_cycles(8000);
-      lookup_counts(solo, "look up in window 3", ct, cprev);
-      check(cprev == WINDOW_14 * 64'(LEN_MAX), $sformatf(
-            "look up in window 3: cprev %0d, expected a full window of maximum lengths", cprev));
+      lookup_full_window(solo, "look up in window 3");
       wait_window(7);
       wait_cycles(100);
-      lookup_counts(solo, "look up in window 7", ct, cprev);
-      check(cprev == WINDOW_14 * 64'(LEN_MAX), $sformatf(
-            "look up in window 7: cprev %0d, expected a full window of maximum lengths", cprev));
+      lookup_full_window(solo, "look up in window 7");
       check(env.win_k == 14, "windows are not 2^14 cycles");
       check(env.n_forced == 1, $sformatf("%0d forced slots, expected the one of the first look up",
                                          env.n_forced));
@@ -852,9 +875,7 @@ package brc_afd_table_tests_pkg;
       for (int i = 12; i >= 1; i--) stim.at(s - 64'(i), target, CLS, stim.pick_len());
       for (int i = 1; i <= 12; i++)
       stim.at(s + 64'(i), target, CLS, (i <= lead_len.size()) ? lead_len[i-1] : stim.pick_len());
-      write_expect(TB_CMD_SIG_LO, cmd_sig[31:0]);
-      write_expect(TB_CMD_SIG_HI, cmd_sig[63:32]);
-      write_expect(TB_CMD_ARG, {2'b0, index, 7'b0, pin, profile, 1'b0, CLS});
+      load_command(cmd_sig, CLS, profile, pin, index);
       write_at(s - 4, TB_CMD_CTRL, {29'b0, op}, err);
       check(!err, $sformatf("%s: CMD_CTRL refused", what));
       do read_reg(TB_CMD_STATUS, status); while (status[0]);
@@ -888,13 +909,6 @@ package brc_afd_table_tests_pkg;
                                       found[i].at));
     endfunction
 
-    function void expect_way(table_verdict_t found[$], int way, string what);
-      foreach (found[i])
-      check(!found[i].shared && found[i].flow == {2'(way), set}, $sformatf(
-            "%s: descriptor in %0d charged to shared %0b flow %0h, expected way %0d", what,
-            found[i].at, found[i].shared, found[i].flow, way));
-    endfunction
-
     // reported counts against the log
     task expect_counts(bit [63:0] sig, longint unsigned from, longint unsigned s, string what);
       bit              [31:0] flags;
@@ -902,10 +916,8 @@ package brc_afd_table_tests_pkg;
       bit              [31:0] cprev;
       longint unsigned        exp_ct;
       longint unsigned        exp_cprev;
-      count_record            rec;
       read_result(flags, ct, cprev);
-      rec = counts_of(sig, CLS, from, s - 1);
-      rec.report(window_at(s), exp_ct, exp_cprev);
+      expected_counts(sig, CLS, from, s, exp_ct, exp_cprev);
       check(64'(ct) == exp_ct && 64'(cprev) == exp_cprev, $sformatf(
             "%s: ct %0d cprev %0d, expected %0d and %0d", what, ct, cprev, exp_ct, exp_cprev));
     endtask
@@ -924,10 +936,7 @@ package brc_afd_table_tests_pkg;
       longint unsigned        w;
       longint unsigned        reinserted;
 
-      attach_log();
-      stim = new(env, seed);
-      stim.edge_percent = 60;
-      set_stim(stim);
+      stim = new_stim(60);
       set = 12'(env.rng.below(4096));
       do other_set = 12'(env.rng.below(4096)); while (other_set == set);
       sigs_in_set(TB_KEY_RESET, set, 5, ways);
@@ -960,7 +969,7 @@ package brc_afd_table_tests_pkg;
       expect_counts(ways[2], 0, s, "look up");
       expect_open(earlier, "look up");
       expect_open(later, "look up");
-      expect_way(later, 2, "look up");
+      expect_in_way(later, 2, set, "look up");
 
       route(TB_OP_READ, ways[2], 0, 0, 0, {2'd2, set}, none, s, status, "read");
       check(!status[2] && status[3] && status[29:16] == {2'd2, set}, $sformatf("read: status 0x%08h", status));
@@ -971,7 +980,7 @@ package brc_afd_table_tests_pkg;
       check(!status[2] && status[3], $sformatf("set profile: status 0x%08h", status));
       expect_open(earlier, "set profile");
       expect_shut(later, ways[2], 0, "set profile");
-      expect_way(later, 2, "set profile");
+      expect_in_way(later, 2, set, "set profile");
 
       route(TB_OP_INSTALL, ways[2], ways[2], PROF_OPEN, 1, 0, none, s, status, "pinning install");
       read_result(flags, data, data);
@@ -979,7 +988,7 @@ package brc_afd_table_tests_pkg;
             "pinning install: status 0x%08h flags 0x%08h", status, flags));
       expect_shut(earlier, ways[2], 0, "pinning install");
       expect_open(later, "pinning install");
-      expect_way(later, 2, "pinning install");
+      expect_in_way(later, 2, set, "pinning install");
 
       route(TB_OP_UNPIN, ways[2], ways[2], 0, 0, 0, none, s, status, "unpin");
       check(!status[2] && status[3], $sformatf("unpin: status 0x%08h", status));
@@ -996,7 +1005,7 @@ package brc_afd_table_tests_pkg;
       check(!status[2] && status[3] && !flags[0], $sformatf("delete: status 0x%08h flags 0x%08h",
                                                              status, flags));
       expect_open(earlier, "delete");
-      expect_way(later, 2, "delete");
+      expect_in_way(later, 2, set, "delete");
       reinserted = s + 1;
       expect_shut(later, ways[2], reinserted, "delete");
       check(later[0].admit && later[1].admit && !later[2].admit,
@@ -1010,7 +1019,7 @@ package brc_afd_table_tests_pkg;
       check(!status[2] && !status[3] && status[29:16] == {2'd0, set}, $sformatf(
             "evicting install: status 0x%08h", status));
       expect_open(earlier, "evicting install");
-      expect_way(earlier, 0, "evicting install");
+      expect_in_way(earlier, 0, set, "evicting install");
       foreach (later[i])
       check(later[i].shared && later[i].flow == 14'(CLS), "evicted flow not charged to its shared entry");
       expect_shut(later, ways[0], s + 1, "evicting install");
@@ -1039,7 +1048,7 @@ package brc_afd_table_tests_pkg;
       expect_counts(ways[1], 0, s, "look up after a boundary");
       expect_open(earlier, "look up after a boundary");
       expect_open(later, "look up after a boundary");
-      expect_way(later, 1, "look up after a boundary");
+      expect_in_way(later, 1, set, "look up after a boundary");
 
       // unpin after a boundary
       w = env.next_boundary();
@@ -1077,7 +1086,7 @@ package brc_afd_table_tests_pkg;
         foreach (stim.sigs[i]) if (set_of(key, stim.sigs[i]) == set) used = 1;
         foreach (taken[i]) if (set_of(key, taken[i]) == set) used = 1;
       end while (used);
-      taken.push_back(sig_for_set(key, set, 32'(env.rng.next64()), 20'(env.rng.next64())));
+      sigs_in_set(key, set, 1, taken);
       return taken[$];
     endfunction
 
@@ -1105,9 +1114,7 @@ package brc_afd_table_tests_pkg;
       early = sig_in_free_set(TB_KEY_RESET, early_set);
       last_old = sig_in_free_set(TB_KEY_RESET, last_set);
       first_new = sig_in_free_set(key_new, new_set);
-      write_expect(TB_CMD_SIG_LO, early[31:0]);
-      write_expect(TB_CMD_SIG_HI, early[63:32]);
-      write_expect(TB_CMD_ARG, 32'h0000_0005);
+      load_command(early, 3'd5);
 
       // install written in w0 and the key in w0+3; the install waits for the first free slot in
       // w0+4 and uses the old key, and a look up written after the key waits for the sweep
@@ -1212,12 +1219,7 @@ package brc_afd_table_tests_pkg;
       table_snap_t            snap;
       table_verdict_t         found[$];
 
-      attach_log();
-      stim = new(env, seed);
-      for (int i = 0; i < 400; i++) stim.add_flow(env.rng.next64(), 3'(env.rng.below(8)));
-      stim.edge_percent = 10;
-      stim.pool_on = 1;
-      set_stim(stim);
+      stim = new_stim(10, 400);
       pinned_sig = env.rng.next64();
       probe_set = 12'(env.rng.below(4096));
       probe = sig_for_set(TB_KEY_RESET, probe_set, 32'(env.rng.next64()), 20'(env.rng.next64()));
@@ -1331,9 +1333,7 @@ package brc_afd_table_tests_pkg;
       int        read_id;
       bit        err;
       bit [31:0] data;
-      write_expect(TB_CMD_SIG_LO, sig[31:0]);
-      write_expect(TB_CMD_SIG_HI, sig[63:32]);
-      write_expect(TB_CMD_ARG, {29'b0, cls});
+      load_command(sig, cls);
       id = post_write_at(w, TB_CMD_CTRL, {29'b0, TB_OP_LOOKUP});
       read_id = env.apb_post(0, TB_CMD_STATUS, 0, 4'hf, longint'(w) + longint'(offset) - 1);
       apb_wait(id, err, data);
@@ -1358,12 +1358,7 @@ package brc_afd_table_tests_pkg;
       longint unsigned        pkts;
       longint unsigned        bytes;
 
-      attach_log();
-      stim = new(env, seed);
-      for (int i = 0; i < 300; i++) stim.add_flow(env.rng.next64(), 3'(env.rng.below(8)));
-      stim.edge_percent = 30;
-      stim.pool_on = 1;
-      set_stim(stim);
+      stim = new_stim(30, 300);
       start();
       wait_cycles(2000);
 
@@ -1485,16 +1480,12 @@ package brc_afd_table_tests_pkg;
       bit              [31:0] status;
       bit              [31:0] ct;
       bit              [31:0] cprev;
-      longint unsigned        w;
       longint                 s;
       longint unsigned        exp_ct;
       longint unsigned        exp_cprev;
-      count_record            rec;
-      issue(TB_OP_LOOKUP, sig, cls, 0, 0, 0, status, w);
+      look_up(sig, cls, status, s);
       read_result(flags, ct, cprev);
-      s = first_idle_from(w);
-      rec = counts_of(sig, cls, from, 64'(s) - 1);
-      rec.report(window_at(64'(s)), exp_ct, exp_cprev);
+      expected_counts(sig, cls, from, 64'(s), exp_ct, exp_cprev);
       check(!status[2] && status[29:16] == {2'(way), set} && 64'(ct) == exp_ct && 64'(cprev) == exp_cprev,
             $sformatf("%s: status 0x%08h ct %0d cprev %0d, expected way %0d of set %0d, ct %0d cprev %0d",
                       what, status, ct, cprev, way, set, exp_ct, exp_cprev));
@@ -1505,11 +1496,25 @@ package brc_afd_table_tests_pkg;
       table_verdict_t found[$];
       verdicts_in(sig, cls, from, env.tcycle, found);
       check(found.size() != 0, $sformatf("%s: no verdicts", what));
-      foreach (found[i])
-      check(!found[i].shared && found[i].flow == {2'(way), set}, $sformatf(
-            "%s: descriptor in %0d charged to shared %0b flow %0h, expected way %0d", what, found[i].at,
-            found[i].shared, found[i].flow, way));
+      expect_in_way(found, way, set, what);
     endfunction
+
+    function void expect_visits(string sweep, longint unsigned from, int k1, int k2,
+                                longint unsigned visit1, longint unsigned visit2);
+      check(visit_of(from, k1) == longint'(visit1) && visit_of(from, k2) == longint'(visit2), $sformatf(
+            "%s visits of sets %0d and %0d in %0d and %0d, planned for %0d and %0d", sweep, k1, k2,
+            visit_of(from, k1), visit_of(from, k2), visit1, visit2));
+    endfunction
+
+    // way 0 of sets k1 and k2 holds the flow that came back around the visit
+    task expect_returned(bit [63:0] sig1, bit [63:0] sig2, bit [2:0] cls, int k1, int k2,
+                         longint unsigned from, string what1, string what2);
+      bit [31:0] flags;
+      expect_way(sig1, cls, from, 0, 12'(k1), what1);
+      expect_way(sig2, cls, from, 0, 12'(k2), what2);
+      expect_entry(sig1, cls, 0, 12'(k1), from, what1, flags);
+      expect_entry(sig2, cls, 0, 12'(k2), from, what2, flags);
+    endtask
 
     virtual task body();
       bit              [63:0] f1[$];
@@ -1532,10 +1537,7 @@ package brc_afd_table_tests_pkg;
       longint unsigned        visit1;
       longint unsigned        visit2;
 
-      attach_log();
-      stim = new(env, seed);
-      stim.edge_percent = 30;
-      set_stim(stim);
+      stim = new_stim(30);
       k1 = 300 + int'(env.rng.below(500));
       k2 = k1 + 100 + int'(env.rng.below(500));
       k3 = 1500 + int'(env.rng.below(500));
@@ -1575,13 +1577,9 @@ package brc_afd_table_tests_pkg;
       read_reg(TB_STATUS, status);
       check(!status[3], "flush sweep still running");
       check(first_idle_from(m) == longint'(m), "flush marker not started in its completion cycle");
-      check(visit_of(m + 1, k1) == longint'(visit1) && visit_of(m + 1, k2) == longint'(visit2), $sformatf(
-            "flush visits of sets %0d and %0d in %0d and %0d, planned for %0d and %0d", k1, k2,
-            visit_of(m + 1, k1), visit_of(m + 1, k2), visit1, visit2));
-      expect_way(f1[0], 3'd3, m + 1, 0, 12'(k1), "flow inserted before the flush visit");
-      expect_way(f2[0], 3'd3, m + 1, 0, 12'(k2), "flow inserted after the flush visit");
-      expect_entry(f1[0], 3'd3, 0, 12'(k1), m + 1, "flow inserted before the flush visit", flags);
-      expect_entry(f2[0], 3'd3, 0, 12'(k2), m + 1, "flow inserted after the flush visit", flags);
+      expect_visits("flush", m + 1, k1, k2, visit1, visit2);
+      expect_returned(f1[0], f2[0], 3'd3, k1, k2, m + 1, "flow inserted before the flush visit",
+                      "flow inserted after the flush visit");
       expect_entry(f1[1], 3'd5, 1, 12'(k1), 0, "other class in set k1", flags);
       expect_entry(f2[1], 3'd5, 1, 12'(k2), 0, "other class in set k2", flags);
       expect_entry(f1[2], 3'd3, 2, 12'(k1), 0, "pinned flow updated before the flush visit", flags);
@@ -1623,13 +1621,9 @@ package brc_afd_table_tests_pkg;
       wait_until(b + 4104 + 30);
       read_reg(TB_STATUS, status);
       check(!status[4], "scrub pass still running");
-      check(visit_of(b + 1, k3) == longint'(visit1) && visit_of(b + 1, k4) == longint'(visit2), $sformatf(
-            "scrub visits of sets %0d and %0d in %0d and %0d, planned for %0d and %0d", k3, k4,
-            visit_of(b + 1, k3), visit_of(b + 1, k4), visit1, visit2));
-      expect_way(s3[0], 3'd6, b + 1, 0, 12'(k3), "stale flow back after the scrub visit");
-      expect_way(s4[0], 3'd6, b + 1, 0, 12'(k4), "stale flow back before the scrub visit");
-      expect_entry(s3[0], 3'd6, 0, 12'(k3), b + 1, "stale flow back after the scrub visit", flags);
-      expect_entry(s4[0], 3'd6, 0, 12'(k4), b + 1, "stale flow back before the scrub visit", flags);
+      expect_visits("scrub", b + 1, k3, k4, visit1, visit2);
+      expect_returned(s3[0], s4[0], 3'd6, k3, k4, b + 1, "stale flow back after the scrub visit",
+                      "stale flow back before the scrub visit");
       expect_entry(s3[1], 3'd1, 1, 12'(k3), 0, "pinned flow updated before the scrub visit", flags);
       expect_entry(s4[1], 3'd1, 1, 12'(k4), 0, "pinned flow updated after the scrub visit", flags);
       expect_entry(s3[2], 3'd6, 2, 12'(k3), 0, "live flow of set k3", flags);
