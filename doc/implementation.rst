@@ -239,13 +239,19 @@ Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC  
 ``brc_afd_counters``  450b4e7 13,266  +122.3  +91.6   +275.1  +25.4   152.6-172.2   84.8-97.9     0
 way bank              3e65a18 2,567   +164.5  +37.1   +294.8  +34.2   311.4-560.2   207.3-343.2   0
 ``brc_afd_fairshare`` 4d285f6 12,770  +93.5   +91.5   +262.2  +27.6   115.8-140.0   63.9-80.0     0
+``brc_afd_config``    618cb9d 41,905  +73.4   +87.7   +254.7  +26.0   206.3-235.6   122.5-141.6   0
 rest of the store     107d410 10,005  +44.8   +54.9   +20.7   -6.9                                  0
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
 
-The configuration has no finished layout on the current RTL. Its run on
-commit 618cb9d was in detailed routing when the work stopped, so no figure
-is given for it. An earlier run on the first revision of the drop rule
-change was stopped in detailed routing when that revision was replaced.
+The configuration run on commit 618cb9d, whose configuration RTL is the
+current one, was stopped by the end of a working session in detailed
+routing. Its folder was kept, and ``make pnr`` was run again in it, so the
+flow took up the run from its global-route result and finished it. Detailed
+routing ended with no violation after the 0th iteration had left 11,054, and
+the unit met every check with 41,905 cells (4,991.5 µm²) and 3,024 hold
+buffers from the repair after the clock tree. An earlier run on the first
+revision of the drop rule change was stopped in detailed routing when that
+revision was replaced.
 
 The way bank is ``brc_afd_store_bank`` with its 16 macros, laid out again
 with unchanged RTL for the abstract of the third store attempt, with the
