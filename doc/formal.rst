@@ -20,12 +20,12 @@ simulation with assertions on.
 Results
 -------
 
-Every proof is run from the repository root, and ``make formal`` runs all
-four in turn. Every task passed in the ``make formal`` stage of the
-``make ci`` run on commit 616f97c, whose RTL and harnesses are those of this
-revision. Run times are the wall-clock times that SymbiYosys reported in that
-run, on a machine shared with layout and gate-level runs, and they vary with
-its load.
+Every proof is run from the repository root, and ``make formal`` runs the
+four side by side. Every task passed in the ``make formal`` stage of the
+``.ci/run`` run on commit 074351a, from a clean clone with an empty HOME on
+eight cores with nothing else running. Run times are the wall-clock times
+that SymbiYosys reported in that run, with the four proofs and their tasks
+sharing the eight cores, and they vary with the machine's load.
 
 .. list-table::
    :header-rows: 1
@@ -40,35 +40,35 @@ its load.
      - ``sby -f formal/brc_fifo.sby --prefix build/formal/brc_fifo``
      - abc pdr, smtbmc yices
      - proved, unbounded
-     - 26 s
+     - 17 s
    * - Scheduler
      - ``sby -f formal/brc_afd_sched.sby --prefix build/formal/brc_afd_sched``
      - abc pdr
      - proved, unbounded
-     - 84 s
+     - 104 s
    * - Store
      - ``sby -f formal/brc_afd_store.sby --prefix build/formal/brc_afd_store``
      - smtbmc bitwuzla
      - proved, k-induction
-     - 9 s
+     - 6 s
    * - Forwarding
      - ``sby -f formal/brc_afd_fwd.sby --prefix build/formal/brc_afd_fwd``
      - smtbmc bitwuzla
      - proved, k-induction
-     - 68 s
+     - 40 s
 
 The tasks of one ``sby`` call run side by side, so the run time of a proof
 is that of its longest task. The FIFO proof has one task per depth (2, 3, 4,
 5, 8 and 32) and a cover task that reaches a tagged pair read back and a pop
-from a full FIFO within 16 cycles. The depth 32 task took 26 s, the depth 8
-task 13 s and the others at most 4 s. The scheduler proof splits its
-properties over five tasks, which took 84 s (``flush``), 70 s (``cmd``),
-70 s (``slots``), 45 s (``mark``) and 15 s (``scrub``).
+from a full FIFO within 16 cycles. The depth 32 task and the cover task took
+17 s each, the depth 8 task 9 s and the others at most 3 s. The scheduler
+proof splits its properties over five tasks, which took 104 s (``cmd``),
+48 s (``flush``), 31 s (``scrub``), 26 s (``mark``) and 18 s (``slots``).
 
 The store proof closes by k-induction at depth 12, and the forwarding proof
 at depth 4. In both, the depth is also the length of the base case, so
 neither proof is bounded. The forwarding proof also has a ``cover`` task,
-which took 52 s beside the 68 s of its ``prove`` task.
+which took 40 s beside the 32 s of its ``prove`` task.
 
 FIFO
 ----

@@ -249,7 +249,12 @@ routing. Its folder was kept, and ``make pnr`` was run again in it, so the
 flow took up the run from its global-route result and finished it. Detailed
 routing ended with no violation after the 0th iteration had left 11,054, and
 the unit met every check with 41,905 cells (4,991.5 µm²) and 3,024 hold
-buffers from the repair after the clock tree. An earlier run on the first
+buffers from the repair after the clock tree. The folder's copies of
+``brc_afd_config.v`` and ``brc_afd_config_bank.v`` are those of the current
+RTL; its include files are those of commit d6540cb, which differ from the
+current ones only in six definitions that no unit reads any more
+(``AFD_FRAC_W``, ``AFD_ALLOW_W`` and the ``WIN_ALLOW`` register address and
+reset value, each as macro or localparam). An earlier run on the first
 revision of the drop rule change was stopped in detailed routing when that
 revision was replaced.
 
