@@ -244,7 +244,7 @@ rest of the store     107d410 10,005  +44.8   +54.9   +20.7   -6.9              
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
 
 The configuration run on commit 618cb9d, whose configuration RTL is the
-current one, was stopped by the end of a working session in detailed
+current one, was stopped from outside the flow in detailed
 routing. Its folder was kept, and ``make pnr`` was run again in it, so the
 flow took up the run from its global-route result and finished it. Detailed
 routing ended with no violation after the 0th iteration had left 11,054, and

@@ -181,7 +181,7 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 | `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
 | `brc_afd_fairshare` | 4d285f6 | 12,770 | 1,432.4 | +93.5 | +91.5 | +262.2 | +27.6 | 0 | met; its arrival decode has since been selected by the valid, and `make equiv` proves the unit equivalent to commit 4d285f6 |
 | `brc_afd_meter` | 618cb9d | 279 | 35.5 | +107.8 | +90.4 | +270.4 | +28.1 | 0 | met |
-| `brc_afd_config` | 618cb9d | 41,905 | 4,991.5 | +73.4 | +87.7 | +254.7 | +26.0 | 0 | met; taken up from its global-route result after the end of a working session (see the implementation document) |
+| `brc_afd_config` | 618cb9d | 41,905 | 4,991.5 | +73.4 | +87.7 | +254.7 | +26.0 | 0 | met; taken up from its global-route result after the run had been stopped in detailed routing (see the implementation document) |
 | `brc_afd_counters` | 450b4e7 | 13,266 | 1,640.8 | +122.3 | +91.6 | +275.1 | +25.4 | 0 | met; RTL unchanged since |
 | `brc_afd_store_bank` (way bank) | 3e65a18 | 2,567 | 54,467.2 | +164.5 | +37.1 | +294.8 | +34.2 | 0 | met |
 | `brc_afd_store` (rest) | 107d410 | 10,005 | 316,614.8 | +44.8 | +54.9 | +20.7 | -6.9 | 0 | missed after three attempts: 18 bank inputs (`st_s4_read`, `lk_s8_entry`) miss hold at BC by 0.4 to 6.9 ps on the second; the third stopped at the hold-buffer limit after the clock tree |
