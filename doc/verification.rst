@@ -1653,7 +1653,7 @@ The case lasts 7,236 cycles:
   always ready, then ready in 80% of cycles, then in bursts;
 * a snapshot of class 0 read back, with ``AR_STATUS[0]`` and ``STATUS``.
 
-It holds 2,323 verdicts, 229 of them drops and 72 charged to a shared entry,
+It holds 2,323 verdicts, 223 of them drops and 72 charged to a shared entry,
 677 cycles with every credit in use, and 21 register accesses, 3 of them
 refused.
 

@@ -260,14 +260,17 @@ Each item is one open point and its reason.
 - Toggle coverage is reported and not gated, because Verilator's line
   coverage counts procedural code only and continuous assignments have no
   line points.
-- Mutants M08 and M58 are waived, not proved. The eqy proof of M08 ended
-  undecided (a Yosys equivalence proof passes), and M58 is equal only over
-  the scheduler and the lookup together, which the runner cannot prove. The
-  match patterns of that eqy run follow the renamed signals, and the run
-  was not repeated on them.
-- Rows M01 to M50 of the mutant table repeat their draw only with
-  `--source yes`, because they were drawn with the older pool and random
-  source.
+- Mutants M08 and M58 are waived in the runner. The runner's eqy step
+  reports M08's changed net `cfg_cls_word` as different and would take more
+  than four hours, and a Yosys equivalence proof outside the runner shows
+  every output and register of the configuration equal. M58 is equal only
+  over the scheduler and the lookup together, which the runner cannot prove,
+  and its eqy proof over the two passed on the RTL of commit 6857a3c. The
+  lookup's signals and four ports of its update module have been renamed
+  since, and neither proof was repeated on the final RTL.
+- Rows M01 to M44 of the mutant table cannot be drawn again by the current
+  script, because they were drawn with an older pool and the random source
+  that `--source yes` still gives. Rows M45 to M50 repeat with `--source yes`.
 - The registered profile read, the shared-record writes and the LFSR leap
   have no mutant, because no operator of the draw's fixed list applies to
   their lines.
