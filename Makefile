@@ -37,7 +37,7 @@ all: ci
 
 CI_STAGES := lint test elab coverage formal mutants
 
-# every stage runs in turn and the time of each is printed at the end, also after a failure
+# stages run in turn until one fails, and the time of each is printed at the end
 ci:
 	@status=0; summary=""; \
 	for stage in $(CI_STAGES); do \

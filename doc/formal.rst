@@ -415,8 +415,7 @@ and the carried-row fault fails ``a_location`` at step 13.
 
 .. [#old] Run on an earlier scheduler, in which ``sch_init_start`` and
    ``sch_flush_busy`` were not registered and the credit return was not
-   delayed. These faults have not been run on the current scheduler, in
-   which the logic that they change is the same.
+   delayed. These faults have not been run on the current scheduler.
 
 .. [#bmc] The last three faults were found by BMC (smtbmc with yices, depth 90)
    on copies whose init sweep is idle out of reset, so the step counts from

@@ -305,4 +305,4 @@ about 31 ps of WC setup on the path from ``st_s4_set`` to ``st_s4_loc``,
 which has +5.7 ps left at eight stages. Buffered bank clock wires, which
 would remove the estimation error itself, were not tried. The flow keeps
 the settings of the second attempt, whose result is the best of the three,
-and the miss is listed in the README's known issues.
+and the miss is listed in Bracciano-AFD, section Known issues.

@@ -1282,8 +1282,8 @@ Test                             Seed Windows  Fairness Efficiency Result
                                                                    251..260, target missed
 ``exp_weighted_halving``         3    41..260  0.9944   0.9565     10.54% (flow 1), 20.34% over
                                                                    251..260, target missed
-``exp_weighted_halving_commit``  1-3  48                           see the README
-``exp_weighted_paper``           1-3  101..600                     see the README
+``exp_weighted_halving_commit``  1-3  48                           see Known issues
+``exp_weighted_paper``           1-3  101..600                     see Known issues
 ================================ ==== ======== ======== ========== ===================================
 
 The windows of ``exp_commit`` are those after the commit, those of
@@ -1320,8 +1320,8 @@ Test, seeds 1 to 3              Before the change  First revision     Current de
 ``exp_weighted_halving``        62.4, 108.4,       18.9, 25.8, 25.6%  22.97, 20.56,
                                 29.6% (ten                            10.54%
                                 windows)
-``exp_weighted_halving_commit`` not run            52.8, 14.1, 14.5%  see the README
-``exp_weighted_paper``          not run            59.9, 44.0, 55.8%, see the README
+``exp_weighted_halving_commit`` not run            52.8, 14.1, 14.5%  see Known issues
+``exp_weighted_paper``          not run            59.9, 44.0, 55.8%, see Known issues
                                                    too few loss
                                                    events to decide
 =============================== ================== ================== ================
@@ -1435,7 +1435,8 @@ each rise of AR that the held weight-1 flow allows raises the other
 allotments further above their use.
 
 ``exp_weighted_paper`` and ``exp_weighted_halving_commit`` have not been
-traced on the current design. Their figures are in the README.
+traced on the current design. Their figures are in Bracciano-AFD, section
+Measured results.
 
 Causes of the weighted misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
