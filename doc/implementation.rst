@@ -169,36 +169,39 @@ Results
 -------
 
 Synthesis of the full-size design at the slow corner, measured with
-``make BUILD=build synth`` on commit 618cb9d:
+``make BUILD=build synth`` on commit 074351a, whose RTL is the final one:
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-Cells                           95,121 (95,055 standard cells)
+Cells                           95,268 (95,202 standard cells)
 Flops                           13,851
 Latches                         0
 Macros                          64 fakeram7_2048x39, 2 fakeregfile_128x64
-Area                            227,886 µm²
-Worst setup slack, data pins    +920.3 ps
+Area                            227,908 µm²
+Worst setup slack, data pins    +982.3 ps
 =============================== ==========================================
 
 No path has negative slack after synthesis. The worst endpoints are the
-averages of the fair-share controller, written from the visited class. The
-cells of each unit, with its submodules, from the hierarchy of the
-synthesis report, on commit 7bb1193 before the LFSR and fair-share change
-and on commit 618cb9d after it:
+class limits of a configuration bank, written from the APB address. On
+commit 618cb9d the worst slack was +920.3 ps, at the averages of the
+fair-share controller. The cells of each unit, with its submodules, from the
+hierarchy of the synthesis report, on commit 7bb1193 before the LFSR and
+fair-share change, on commit 618cb9d after it, and on commit 074351a with
+the renamed lookup signals and the fair-share arrival decode selected by the
+valid:
 
-=========================== ======= =======
-Unit                        Before  After
-=========================== ======= =======
-``brc_afd_config``          35,893  31,514
-``brc_afd_lookup``          14,730  14,772
-``brc_afd_decide``          14,409  14,531
-``brc_afd_counters``        11,119  11,119
-``brc_afd_fairshare``       10,549  10,843
-``brc_afd_store``           10,067  10,067
-``brc_afd_sched``           1,901   2,086
-=========================== ======= =======
+=========================== ======= ======= =======
+Unit                        7bb1193 618cb9d 074351a
+=========================== ======= ======= =======
+``brc_afd_config``          35,893  31,514  31,514
+``brc_afd_lookup``          14,730  14,772  14,977
+``brc_afd_decide``          14,409  14,531  14,531
+``brc_afd_counters``        11,119  11,119  11,119
+``brc_afd_fairshare``       10,549  10,843  10,785
+``brc_afd_store``           10,067  10,067  10,067
+``brc_afd_sched``           1,901   2,086   2,086
+=========================== ======= ======= =======
 
 The configuration and the lookup change by more than their RTL because of
 the ABC mapping described below.
@@ -267,9 +270,10 @@ the current sources and from commit 3e65a18 and proves the two netlists
 equivalent with ``yosys-abc dsec``, so that layout is kept. The flow's own
 netlist of the lookup had 14,772 cells after the renaming of its own signals
 against 14,730 before, because ABC's mapping depends on the order of names,
-as described for the configuration above. The flow has not synthesized the
-lookup again since the signals of its hash and rollover modules and four ports
-of its update module were renamed.
+as described for the configuration above. After the signals of its hash and
+rollover modules and four ports of its update module were renamed, the flow
+mapped it to 14,977 cells on commit 074351a. ``make equiv`` passed on commit
+074351a for both the lookup and the fair-share controller.
 
 The fair-share row is the layout of its RTL before the arrival decode was
 selected by the descriptor valid rather than shifted with it, which changes

@@ -139,8 +139,8 @@ this repository's RTL, with the settings stated.
 | `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 44 s on commit 074351a: lint 2 s, test 142 s, elab 17 s, coverage 329 s, formal 105 s, mutants 1,006 s, and 3 s of tool checks and installation | `.ci/run` (`make ci`) |
 | Formal proofs | pass | 15 of 15 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order and the flush and scrub visit bounds in five tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
 | Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` run on commit 074351a: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
-| Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +920.3 ps; 95,121 cells, 13,851 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,886 µm² | `make synth` (commit 618cb9d) |
-| Cells of the changed units after synthesis, before and after this change | reported | configuration 35,893 and 31,514, drop decision 14,409 and 14,531, fair-share controller 10,549 and 10,843, scheduler 1,901 and 2,086, lookup 14,730 and 14,772 | `make synth` (commits 7bb1193 and 618cb9d) |
+| Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +982.3 ps; 95,268 cells, 13,851 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,908 µm² | `make synth` (commit 074351a) |
+| Cells of the changed units after synthesis, before the LFSR and fair-share change, after it, and on the final RTL | reported | configuration 35,893, 31,514 and 31,514, drop decision 14,409, 14,531 and 14,531, fair-share controller 10,549, 10,843 and 10,785, scheduler 1,901, 2,086 and 2,086, lookup 14,730, 14,772 and 14,977 | `make synth` (commits 7bb1193, 618cb9d and 074351a) |
 | Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register reads compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 618cb9d) |
 | Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit 618cb9d) |
 
@@ -161,7 +161,7 @@ The controller settings written by the tests, class 0:
 | `CLS_CTRL` | 0x000545 (increase shift 5, decrease shift 4, average shift 5; each class is sampled in every eighth cycle, so the average follows the queue over 256 cycles) |
 | Weights | 0x100; weighted experiments' profiles 1 to 5 = 0x100 to 0x500 |
 
-Layout is done unit by unit, because the block's logic (95,055 standard
+Layout is done unit by unit, because the block's logic (95,202 standard
 cells) is far above 40,000 cells. Every unit is laid out at full size, since
 the table is held in macros and no unit's synthesized logic passes 40,000
 cells. The store is laid out in two partitions: the way bank
@@ -240,9 +240,9 @@ Each item is one open point and its reason.
   cells with the order of the objects in the netlist that ABC's speed script
   maps (31,514 cells now, 35,893 before). The area script would keep it
   steady but change every laid-out unit, so it is not used.
-- The design has 95,121 cells and 13,851 flops, about twice the
-  architecture's estimate, because the configuration banks with their active
-  copies, the drop decision and the counters are held in flops.
+- The design has 95,268 cells and 13,851 flops, about twice the first
+  estimate of 40,000 to 50,000 cells, because the configuration banks with
+  their active copies, the drop decision and the counters are held in flops.
 - No gate-level simulation with back-annotated delays is run. The gate tests
   use the netlist before placement with zero-delay cells, and the netlist
   case starts the macros from a seeded pattern.
