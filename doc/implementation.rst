@@ -241,7 +241,7 @@ Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC  
 ``brc_afd_decide``    618cb9d 15,260  +138.8  +81.7   +282.6  +23.7   149.1-188.2   83.7-106.8    0
 ``brc_afd_counters``  450b4e7 13,266  +122.3  +91.6   +275.1  +25.4   152.6-172.2   84.8-97.9     0
 way bank              3e65a18 2,567   +164.5  +37.1   +294.8  +34.2   311.4-560.2   207.3-343.2   0
-``brc_afd_fairshare`` 4d285f6 12,770  +93.5   +91.5   +262.2  +27.6   115.8-140.0   63.9-80.0     0
+``brc_afd_fairshare`` 053cd6e 12,794  +105.3  +90.9   +267.0  +27.5   121.2-140.1   67.0-79.5     0
 ``brc_afd_config``    618cb9d 41,905  +73.4   +87.7   +254.7  +26.0   206.3-235.6   122.5-141.6   0
 rest of the store     107d410 10,005  +44.8   +54.9   +20.7   -6.9                                  0
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
@@ -275,11 +275,10 @@ rollover modules and four ports of its update module were renamed, the flow
 mapped it to 14,977 cells on commit 074351a. ``make equiv`` passed on commit
 074351a for both the lookup and the fair-share controller.
 
-The fair-share row is the layout of its RTL before the arrival decode was
-selected by the descriptor valid rather than shifted with it, which changes
-only the value that simulation gives an unknown class. ``make equiv`` proves
-the synthesized unit equivalent to its sources at commit 4d285f6 in the same
-way, so that layout is kept.
+The fair-share controller was laid out again on commit 053cd6e, whose RTL
+is the final one, after its arrival decode was selected by the descriptor
+valid. Its layout on commit 4d285f6, before that change, had met every check
+with 12,770 cells and slacks of +93.5, +91.5, +262.2 and +27.6 ps.
 
 The first layout of the rest of the store stopped in clock-tree synthesis.
 Hold repair reached the flow's buffer limit with -258.3 ps left at the way

@@ -84,7 +84,7 @@ The test command is `.ci/run`, which checks the tools and runs `make ci`.
 | `make formal` | SymbiYosys proofs of the verdict FIFO, the scheduler, the store and the forwarding between the lookup and the store |
 | `make mutants` | The mutant table's rows of the units enabled in CI |
 | `make experiments` | The deciding runs of the weighted experiments that are too long for CI (`dv/tests/experiments.txt`) |
-| `make equiv` | Proofs that the synthesized lookup (renamed signals) and fair-share controller (X-safe arrival decode) are equivalent to their laid-out RTL (commits 3e65a18 and 4d285f6), by `yosys-abc dsec` |
+| `make equiv` | Proofs that the synthesized lookup (renamed signals) and fair-share controller (arrival decode selected by the valid) are equivalent to their RTL before those changes (commits 3e65a18 and 4d285f6), by `yosys-abc dsec` |
 | `make synth` | Full-size synthesis in the OpenROAD flow with timing at the slow corner |
 | `make pnr` | Layout unit by unit (`PNR_UNITS=...`, all units and the store's way-bank partition by default) with the signoff report of each; fails when a unit misses |
 | `make xdepth` | X-start run of the RTL in Icarus with a queue-depth swing, traffic and an idle class |
@@ -179,7 +179,7 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 | `brc_afd_lookup` | b60f4be | 18,926 | 2,723.5 | +89.1 | +81.0 | +255.7 | +25.0 | 0 | met; its RTL has only been renamed since, and `make equiv` proves the renamed lookup equivalent to commit 3e65a18, whose lookup is that of b60f4be |
 | `brc_afd_sched` | 0c5339f | 3,449 | 401.0 | +118.2 | +91.4 | +273.7 | +26.7 | 0 | met |
 | `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
-| `brc_afd_fairshare` | 4d285f6 | 12,770 | 1,432.4 | +93.5 | +91.5 | +262.2 | +27.6 | 0 | met; its arrival decode has since been selected by the valid, and `make equiv` proves the unit equivalent to commit 4d285f6 |
+| `brc_afd_fairshare` | 053cd6e | 12,794 | 1,424.3 | +105.3 | +90.9 | +267.0 | +27.5 | 0 | met on the final RTL |
 | `brc_afd_meter` | 618cb9d | 279 | 35.5 | +107.8 | +90.4 | +270.4 | +28.1 | 0 | met |
 | `brc_afd_config` | 618cb9d | 41,905 | 4,991.5 | +73.4 | +87.7 | +254.7 | +26.0 | 0 | met; taken up from its global-route result after the run had been stopped in detailed routing (see the implementation document) |
 | `brc_afd_counters` | 450b4e7 | 13,266 | 1,640.8 | +122.3 | +91.6 | +275.1 | +25.4 | 0 | met; RTL unchanged since |
