@@ -63,7 +63,7 @@ elab:
 
 # top-level testbench, one build per epoch width
 TB_DEPS := $(RTL_SRCS) $(wildcard dv/tb/*.sv dv/tb/*.f dv/model/*.sv dv/checkers/*.sv dv/tests/*.sv dv/coverage/*.sv rtl/include/*.vh)
-TEST_LISTS := dv/tests/tests.txt dv/tests/cov_tests.txt $(wildcard dv/tests/review_tests.txt) \
+TEST_LISTS := dv/tests/tests.txt dv/tests/cov_tests.txt dv/tests/review_tests.txt \
 	dv/tests/table_tests.txt dv/tests/reconfig_tests.txt
 COV_FLAGS := --coverage-line --coverage-toggle --coverage-user --coverage-per-instance
 
@@ -92,7 +92,8 @@ experiments: $(BUILD)/sim/e12/V$(TB_TOP)
 
 test-unit:
 	$(PYTHON) scripts/lfsr_check.py
-	$(PYTHON) scripts/run_tests.py --unit dv/unit dv/model --build $(BUILD)/unit
+	$(PYTHON) scripts/run_tests.py --build $(BUILD)/unit --unit dv/unit/lookup/brc_afd_lookup_tb.f \
+		dv/unit/store/brc_afd_store_tb.f dv/model/selftest/brc_afd_model_selftest.f
 
 $(BUILD)/cov/e%/V$(TB_TOP): $(TB_DEPS)
 	mkdir -p $(BUILD)/cov/e$*

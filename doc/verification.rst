@@ -1195,14 +1195,19 @@ it recomputes differ from them by more than 10^-6. For the experiments with a
 measured span these are the deviation over the span, the deviation of the
 figure beside it and the batch standard deviation. Loss events are a state
 of the sources and cannot be rebuilt from the verdicts, so the script takes
-the testbench's count and fails a run whose span holds fewer than it needs. A run of a test in
-``dv/tests/known_failures.txt`` is reported as ``KNOWN`` by
-``scripts/run_tests.py`` and does not fail ``make test`` only when every error
-it logs is a missed fairness or weighted-share target, the error count of its
-summary line agrees, and the simulator reports nothing else. Any other error
-of such a run, an assertion, a crash or a time-out fails it as in every other
-test. ``scripts/fairness.py`` reports the same runs as ``KNOWN``. A
-disagreement with the testbench always fails.
+the testbench's count and fails a run whose span holds fewer than it needs. Each line of
+``dv/tests/known_failures.txt`` names one run by its test and seed, the one
+target it misses (``share``, the weighted-share deviation), a bound equal to
+the deviation measured on that run as the testbench prints it (``14.98%``),
+and a reason, and a line that lacks any of them is rejected. Such a run is reported as
+``KNOWN`` by ``scripts/run_tests.py`` and does not fail ``make test`` only
+when every error it logs is a miss of that target within the bound, the error
+count of its summary line agrees, and the simulator reports nothing else. Any
+other error of such a run, a miss of another target, an assertion, a crash or
+a time-out fails it as in every other test. ``scripts/fairness.py`` applies
+the same lines to its own figures. A listed run that meets its target fails
+until its line is removed. An undecided run and a disagreement with the
+testbench always fail.
 
 Traces
 ~~~~~~

@@ -24,6 +24,8 @@ WEIGHTED = ("exp_weighted", "exp_weighted_line", "exp_weighted_aimd", "exp_weigh
             "exp_weighted_halving_commit")
 BATCHES = 10
 KNOWN_FAILURES = pathlib.Path(__file__).resolve().parent.parent / "dv/tests/known_failures.txt"
+# figure of each target that a known failure can name, in percent against its bound
+TARGET_FIGURES = {"share": "deviation"}
 
 
 def maxmin(demand, weight, capacity):
@@ -149,12 +151,15 @@ def evaluate(json_path):
     fi = jain(x, z)
     eff = float(x.sum() / link)
     result = {"test": test, "seed": setup["seed"], "windows": f"{first + 1}..{last + 1}", "jain": fi,
-              "efficiency": eff, "note": "", "ok": True, "target": "reported only",
+              "efficiency": eff, "note": "", "missed": [], "target": "reported only",
               "figures": {"jain": fi, "efficiency": eff}}
 
     if test == "exp_sixteen":
         result["target"] = f"jain >= {JAIN_MIN}, efficiency >= {EFFICIENCY_MIN}"
-        result["ok"] = fi >= JAIN_MIN and eff >= EFFICIENCY_MIN
+        if fi < JAIN_MIN:
+            result["missed"].append("jain")
+        if eff < EFFICIENCY_MIN:
+            result["missed"].append("efficiency")
     elif test == "exp_unresponsive":
         cbr = [i for i, f in enumerate(setup["flows"]) if f["kind"] == "cbr"]
         result["note"] = "unresponsive share " + ", ".join(f"{x[i] / z[i]:.3f}" for i in cbr)
@@ -170,12 +175,13 @@ def evaluate(json_path):
             result["figures"]["deviation_beside"] = beside
             result["figures"]["batch_sd"] = spread
             result["note"] += f", windows {a + 1}..{b + 1} {beside:.4f}, batch sd {spread:.4f}"
-        result["ok"] = worst <= WEIGHTED_TOLERANCE
+        if worst > WEIGHTED_TOLERANCE:
+            result["missed"].append("share")
         # loss events come from the sources, not the verdicts, so the testbench's count is taken as logged
         needed = int(setup.get("needed_losses", 0))
         losses = int(setup.get("figures", {}).get("losses", -1))
         if needed and losses < needed:
-            result["ok"] = False
+            result["missed"].append("undecided")
             result["note"] += f"; cannot decide, {losses} loss events of the heaviest flow in the span, {needed} needed"
     elif test == "exp_weighted_aimd_commit":
         worst = float(np.max(np.abs(x / z - 1.0)))
@@ -186,7 +192,10 @@ def evaluate(json_path):
                             f"every flow within {WEIGHTED_TOLERANCE:.0%} of its new share")
         result["note"] = (f"largest deviation {worst:.4f}, " + ("back from window " + str(back) if back else "not back")
                           + ", per window " + " ".join(f"{v:.3f}" for v in per_window))
-        result["ok"] = back is not None and back <= COMMIT_WINDOWS and worst <= WEIGHTED_TOLERANCE
+        if back is None or back > COMMIT_WINDOWS:
+            result["missed"].append("recovery")
+        if worst > WEIGHTED_TOLERANCE:
+            result["missed"].append("share")
     elif test == "exp_commit":
         back, per_window = recovery(setup, rates, commit)
         result["figures"] = {"back": float(back) if back else -1.0}
@@ -198,10 +207,12 @@ def evaluate(json_path):
         result["target"] = f"jain >= {JAIN_MIN} per window from window {COMMIT_WINDOWS} after the commit"
         result["note"] = ("back from window " + str(back) if back else "not back") + ", per window " + \
             " ".join(f"{v:.3f}" for v in per_window)
-        result["ok"] = back is not None and back <= COMMIT_WINDOWS
+        if back is None or back > COMMIT_WINDOWS:
+            result["missed"].append("recovery")
     else:
         raise ValueError(f"{json_path}: unknown experiment {test}")
 
+    result["ok"] = not result["missed"]
     result["flows"] = [(f["name"], x[i], z[i]) for i, f in enumerate(setup["flows"])]
     # every recomputed figure must also have been written by the testbench
     logged = setup.get("figures", {})
@@ -214,13 +225,19 @@ def evaluate(json_path):
     return result
 
 
+def excused(result, entry):
+    figure = result["figures"][TARGET_FIGURES[entry["target"]]]
+    # compared as the testbench prints it, with two decimals
+    return float(f"{figure * 100:.2f}") <= entry["bound"]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("paths", nargs="+", type=pathlib.Path,
                         help="experiment setup files (.json) or folders holding them")
     parser.add_argument("--flows", action="store_true", help="print the throughput of every flow")
     parser.add_argument("--known", type=pathlib.Path, default=KNOWN_FAILURES,
-                        help="known failures, one test name and reason per line")
+                        help="known failures, one run, target, bound and reason per line")
     parser.add_argument("--expect", nargs="+", default=EXPERIMENTS,
                         help="experiments whose results every folder must hold")
     args = parser.parse_args()
@@ -254,13 +271,18 @@ def main():
         verdict = "pass" if r["ok"] else "MISS"
         if r["target"] == "reported only":
             verdict = "report"
-        # a known failure excuses a missed target, never a disagreement with the testbench
+        # a known failure excuses only its own target up to its bound, never an undecided run or a
+        # disagreement with the testbench
+        entry = known.get((r["test"], int(r["seed"])))
         if r["mismatch"]:
             verdict = "DIFF"
             failed += 1
+        elif r["ok"] and entry:
+            verdict = "LISTED"
+            failed += 1
         elif r["ok"]:
             passed += 1
-        elif r["test"] in known:
+        elif entry and r["missed"] == [entry["target"]] and excused(r, entry):
             verdict = "KNOWN"
             expected += 1
         else:
@@ -269,8 +291,11 @@ def main():
               f"{verdict:<6}  {r['target']}" + (f"; {r['note']}" if r["note"] else ""))
         for text in r["mismatch"]:
             print(f"    {text}")
-        if r["ok"] and r["test"] in known:
-            print(f"    {r['test']} is listed as a known failure and now meets its target")
+        if verdict == "LISTED":
+            print(f"    meets its target, but is listed as a known failure; remove its line from {args.known}")
+        elif entry and verdict == "MISS":
+            print(f"    not excused, because its line covers only a {entry['target']} miss up to {entry['bound']:.2f}% "
+                  f"and the run misses {', '.join(r['missed'])}")
         if args.flows:
             for name, xi, zi in r["flows"]:
                 print(f"    {name:<8} {xi:9.3f} {zi:9.3f} {xi / zi:7.4f}")

@@ -13,24 +13,36 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TB_TOP = "brc_afd_tb"
 PASS_RE = re.compile(r"^TEST (\S+) PASSED", re.M)
 FAIL_RE = re.compile(r"^TEST (\S+) FAILED(.*)$", re.M)
-# a known failure is excused only when every error of the run is a missed fairness target
+# a known failure is excused only when every error of the run is a miss of its own listed target
 ERROR_RE = re.compile(r"^\[\d+ t=\d+\] ERROR (.*)$", re.M)
 ERROR_COUNT_RE = re.compile(r"^SUMMARY .* errors (\d+)$", re.M)
-TARGET_RE = re.compile(r"a flow is [0-9.]+% from its weighted share, above 5%"
-                       r"|jain index [0-9.]+ below 0\.97|efficiency [0-9.]+ below 0\.95"
-                       r"|fairness back to 0\.97 only in window \d+ after the commit, after the eighth"
-                       r"|fairness not back to 0\.97 by the end of the run")
+# targets a known failure can name, each with its error and the figure checked against the bound
+TARGETS = {"share": re.compile(r"a flow is ([0-9.]+)% from its weighted share, above 5%")}
 END_RE = re.compile(r"brc_afd_tb_pkg\.sv:\d+: (Assertion failed in \S+report_and_finish: test failed|Verilog \$stop)$")
 
 
 def read_known(path):
     known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        where = f"{path}:{number}"
+        fields = line.split(None, 4)
+        if len(fields) < 5:
+            sys.exit(f"{where}: a known failure needs a test, a seed, a target, a bound and a reason")
+        name, seed, target, bound, reason = fields
+        if not seed.isdigit():
+            sys.exit(f"{where}: seed {seed} is not a number")
+        if target not in TARGETS:
+            sys.exit(f"{where}: target {target} cannot be excused, only {', '.join(TARGETS)}")
+        if not re.fullmatch(r"\d+\.\d\d%", bound):
+            sys.exit(f"{where}: bound {bound} is not a percentage with two decimals")
+        if (name, int(seed)) in known:
+            sys.exit(f"{where}: {name} seed {seed} is listed twice")
+        known[(name, int(seed))] = {"target": target, "bound": float(bound[:-1]), "reason": reason}
     return known
 
 
@@ -65,17 +77,19 @@ def run_top(build, out, run, timeout):
     passed = code == 0 and PASS_RE.search(text) and not FAIL_RE.search(text)
     failure = FAIL_RE.search(text)
     reason = failure.group(2).strip(" :") if failure else f"exit code {code}"
-    return name, tag, bool(passed), reason, log
+    return name, seed, tag, bool(passed), reason, log
 
 
-def target_miss_only(log):
+def excused(log, entry):
     text = log.read_text()
     count = ERROR_COUNT_RE.search(text)
     errors = ERROR_RE.findall(text)
     if not count or not errors or int(count.group(1)) != len(errors):
         return False
-    if not all(TARGET_RE.fullmatch(error) for error in errors):
-        return False
+    for error in errors:
+        miss = TARGETS[entry["target"]].fullmatch(error)
+        if not miss or float(miss.group(1)) > entry["bound"]:
+            return False
     tool_lines = [line for line in text.splitlines() if re.match(r"^\[?\d*\]? ?%(Error|Fatal|Warning)", line)]
     return all(END_RE.search(line) for line in tool_lines)
 
@@ -86,13 +100,16 @@ def run_unit(flist, build, timeout):
     mdir = build / name
     mdir.mkdir(parents=True, exist_ok=True)
     log = mdir / "run.log"
+    if not flist.is_file():
+        log.write_text(f"no file list {flist}\n")
+        return name, None, name, False, "file list missing", log
     vcmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal", "-Wno-UNUSEDPARAM",
             "--x-initial", "unique", "--x-assign", "unique", "-Irtl/include", "--top-module", top,
             "-Mdir", str(mdir), "-f", str(flist), "-o", top, "-j", "4", "-CFLAGS", "-O1"]
     proc = subprocess.run(vcmd, cwd=ROOT, capture_output=True, text=True)
     if proc.returncode != 0:
         log.write_text(proc.stdout + proc.stderr)
-        return name, name, False, "build failed", log
+        return name, None, name, False, "build failed", log
     try:
         proc = subprocess.run([str(mdir / top), "+verilator+rand+reset+2"], cwd=ROOT,
                               capture_output=True, text=True, timeout=timeout)
@@ -101,7 +118,7 @@ def run_unit(flist, build, timeout):
         text, code = f"wall-clock time-out after {timeout} s\n", -1
     log.write_text(text)
     passed = code == 0 and re.search(r"PASSED", text) and not re.search(r"FAILED", text)
-    return name, name, bool(passed), f"exit code {code}", log
+    return name, None, name, bool(passed), f"exit code {code}", log
 
 
 def main():
@@ -121,26 +138,36 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         if args.list:
             args.out.mkdir(parents=True, exist_ok=True)
+
+            # fairness.py would read results left from an earlier run as this run's
+            for stale in [*args.out.glob("exp_*.json"), *args.out.glob("exp_*.csv")]:
+                stale.unlink()
+
             runs = [r for path in args.list for r in parse_list(path) if not args.only or r[0] in args.only]
             futures = [pool.submit(run_top, args.build, args.out, r, args.timeout) for r in runs]
         else:
-            lists = [f for d in args.unit for f in sorted(d.glob("*/*.f"))]
-            futures = [pool.submit(run_unit, f, args.build, args.timeout) for f in lists]
+            futures = [pool.submit(run_unit, f, args.build, args.timeout) for f in args.unit]
         for future in futures:
             results.append(future.result())
 
     passed = failed = expected = 0
-    for name, tag, ok, reason, log in results:
-        if ok:
+    for name, seed, tag, ok, reason, log in results:
+        entry = known.get((name, seed))
+        if ok and entry:
+            failed += 1
+            print(f"FAIL  {tag}: passes, but is listed as a known failure; remove its line from {args.known}")
+        elif ok:
             passed += 1
-            note = " (listed as a known failure, now passing)" if name in known else ""
-            print(f"PASS  {tag}{note}")
-        elif name in known and target_miss_only(log):
+            print(f"PASS  {tag}")
+        elif entry and excused(log, entry):
             expected += 1
-            print(f"KNOWN {tag}: {reason} [known issue: {known[name]}] log {log}")
+            print(f"KNOWN {tag}: {reason} [known issue: {entry['reason']}] log {log}")
         else:
             failed += 1
-            note = " (listed as a known failure, but not only by its fairness target)" if name in known else ""
+            note = ""
+            if entry:
+                note = (f" (listed as a known failure of its {entry['target']} target up to {entry['bound']:.2f}%,"
+                        " but it logs another error or a larger miss)")
             print(f"FAIL  {tag}: {reason}{note} log {log}")
     if expected:
         print(f"{expected} known failures, listed in the known issues of the README")

@@ -122,7 +122,7 @@ this repository's RTL, with the settings stated.
 |---|---|---|---|
 | Descriptors accepted per cycle at full load, sink always ready | 1 | 1.000000 in every test without maintenance traffic; forced slots only for commands, flushes and a late scrub | `make test` |
 | Verdict latency | fixed, at most 14 | 13 in every verdict of every unblocked test | `make test` |
-| Verdicts, `desc_ready` and APB responses checked against the reference model | all, every cycle | all, in 132 top-level runs; 123 pass, and the nine runs of the known failures miss only their fairness target, which `make test` checks before it excuses them | `make test` |
+| Verdicts, `desc_ready` and APB responses checked against the reference model | all, every cycle | all, in 132 top-level runs; 123 pass, and the nine runs of the known failures miss only the share target of their own line, within its bound, which `make test` checks before it excuses them | `make test` |
 | Sixteen constant-rate flows, flow i at i times the fair share | Jain at least 0.97, efficiency at least 0.95 | Jain 0.9979, efficiency 0.9538 | `make test` (exp_sixteen) |
 | One line-rate unresponsive flow among fifteen AIMD flows | reported | Jain 0.9434, efficiency 1.0000, unresponsive flow 1.76 times its share; the V-WFQ paper's section 3.3.2 reports about twice the fair share for it | `make test` (exp_unresponsive) |
 | Five flows weighted 1:2:3:4:5, each offering twice its share | every flow within 5% | largest deviation 1.72% | `make test` (exp_weighted) |
