@@ -294,8 +294,10 @@ def main():
         if verdict == "LISTED":
             print(f"    meets its target, but is listed as a known failure; remove its line from {args.known}")
         elif entry and verdict == "MISS":
-            print(f"    not excused, because its line covers only a {entry['target']} miss up to {entry['bound']:.2f}% "
-                  f"and the run misses {', '.join(r['missed'])}")
+            target = entry["target"]
+            figure = r["figures"][TARGET_FIGURES[target]]
+            print(f"    not excused, because its line covers only a {target} miss up to {entry['bound']:.2f}% "
+                  f"and the run misses {', '.join(r['missed'])}, with a {target} figure of {figure * 100:.2f}%")
         if args.flows:
             for name, xi, zi in r["flows"]:
                 print(f"    {name:<8} {xi:9.3f} {zi:9.3f} {xi / zi:7.4f}")
