@@ -50,6 +50,7 @@ RANDOM_BYTES = 1 << 20
 RESULTS = "results.tsv"
 RESULT_FIELDS = ["id", "unit", "test", "result", "waived"]
 RESULT_TEXT = {"equivalent": "equivalent (eqy)"}
+WAIVER_LIMIT = 2
 
 
 def unit_of(path):
@@ -256,14 +257,15 @@ def test_fails(work, test, log):
     """True when the test fails, False when it passes and None on a wall-clock time-out."""
     try:
         # stderr goes into the same stream, so that the log keeps the order of the first failure
+        # older Verilator releases draw a random seed unless one is given
         run = subprocess.run([str(work / "obj/sim"), f"+TEST={test}", "+SEED=1", "+verilator+rand+reset+2",
-                              f"+LOGDIR={work}"],
+                              "+verilator+seed+1", f"+LOGDIR={work}"],
                              cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                              timeout=TEST_LIMIT)
     except subprocess.TimeoutExpired:
         log.write_text(f"wall-clock time-out after {TEST_LIMIT} s\n")
         return None
-    log.write_text(run.stdout)
+    log.write_text(run.stdout + (f"simulator ended by signal {-run.returncode}\n" if run.returncode < 0 else ""))
     return run.returncode != 0 or "FAILED" in run.stdout or "PASSED" not in run.stdout
 
 
@@ -278,7 +280,13 @@ def run_one(row, args):
     fails = test_fails(work, test, work / "run.log")
     if fails is None:
         return "wall-clock time-out"
-    return "killed" if fails else "survived"
+    return failed_result(work / "run.log") if fails else "survived"
+
+
+def failed_result(log):
+    # a failing check and a runtime error of the simulator both end the run with exit status 1, so the
+    # result is taken from the log and not from the exit status
+    return "killed" if stopped_by(log) else "crashed"
 
 
 def baseline(rows, args):
@@ -341,6 +349,8 @@ def read_reasons(path):
         for line in path.read_text().splitlines():
             ident, _, reason = line.partition(" ")
             if ident.strip() and not ident.startswith("#"):
+                if not reason.strip():
+                    raise SystemExit(f"{path.name}: {ident.strip()} has no reason")
                 reasons[ident.strip()] = reason.strip()
     return reasons
 
@@ -356,11 +366,14 @@ def run(args):
     if units_file.exists():
         enabled = {l.split("#", 1)[0].strip() for l in units_file.read_text().splitlines()} - {""}
     rows = [r for r in table if (not args.ci or r["unit"] in enabled) and (not args.only or r["id"] in args.only)]
-    waived = read_reasons(table_folder / "waivers.txt")
-    equivalent = read_reasons(table_folder / "equivalent.txt")
     results_file = args.build / RESULTS
     if results_file.exists():
         results_file.unlink()
+    waived = read_reasons(table_folder / "waivers.txt")
+    equivalent = read_reasons(table_folder / "equivalent.txt")
+    if len(waived) > WAIVER_LIMIT:
+        print(f"waivers.txt waives {len(waived)} rows, at most {WAIVER_LIMIT} may be waived")
+        return 1
     failures = 0
     # a mutant counts as killed only by a test that the unchanged design passes
     broken = baseline(rows, args)
@@ -377,12 +390,13 @@ def run(args):
         waiver = "no"
         if result == "survived" and row["id"] in equivalent:
             result = "equivalent" if prove_equivalent(row, args) else "survived, equivalence not proved"
-        if result not in ("killed", "equivalent"):
+        if result == "survived" and row["id"] in waived:
+            note = f" (waived: {waived[row['id']]})"
+            waiver = "yes"
+        elif result not in ("killed", "equivalent"):
             if row["id"] in waived:
-                note = f" (waived: {waived[row['id']]})"
-                waiver = "yes"
-            else:
-                failures += 1
+                note = " (waiver ignored, only a surviving row can be waived)"
+            failures += 1
         print(f"{row['id']} {row['unit']:10s} {row['test']:24s} {result}{note}")
         records.append({"id": row["id"], "unit": row["unit"], "test": row["test"], "result": result,
                         "waived": waiver})
