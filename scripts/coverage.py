@@ -71,10 +71,12 @@ def lines_of(span):
 def read_points(merged):
     code = collections.defaultdict(int)
     covers = collections.defaultdict(int)
-    for raw in merged.read_text(encoding="latin-1").splitlines():
+    for number, raw in enumerate(merged.read_text(encoding="latin-1").splitlines(), 1):
         match = POINT_RE.match(raw)
         if not match:
-            continue
+            if raw.startswith("#"):
+                continue
+            raise SystemExit(f"coverage: {merged}:{number}: unparsed line: {raw[:120]!r}")
         fields = dict(kv.split("\x02", 1) for kv in match.group(1).split("\x01")[1:])
         kind = fields["page"].split("/")[0][2:]
         count = int(match.group(2))
