@@ -109,7 +109,7 @@ coverage:
 	$(PYTHON) scripts/coverage.py --lists $(TEST_LISTS) --skip $(COV_SKIP) \
 		--build $(BUILD)/cov --out $(BUILD)/cov/runs --data $(BUILD)/cov/data --jobs $(JOBS)
 
-FORMAL := brc_fifo brc_afd_sched brc_afd_store brc_afd_fwd
+FORMAL := $(basename $(notdir $(wildcard formal/*.sby)))
 
 # the proofs run side by side, each with its own tasks in parallel
 formal:

@@ -18,6 +18,8 @@ cutpoint -blackbox
 proc
 setundef -anyseq
 prep -top brc_afd_fwd_formal
+select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
 [files]
 rtl/include/brc_afd_params.vh

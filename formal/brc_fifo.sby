@@ -24,6 +24,8 @@ depth32: read_slang -G WIDTH=2 -G DEPTH=32 --top brc_fifo_formal brc_fifo.v brc_
 cover: read_slang -G WIDTH=2 -G DEPTH=4 --top brc_fifo_formal brc_fifo.v brc_fifo_formal.sv
 prep -top brc_fifo_formal
 memory_map
+select -assert-min 1 t:$assert t:$check r:FLAVOR=assert %i %u
+cover: select -assert-min 1 t:$cover t:$check r:FLAVOR=cover %i %u
 
 [files]
 rtl/lib/brc_fifo.v
