@@ -74,7 +74,7 @@ module brc_afd_gate_tb;
   integer cycle;
   integer errors;
   integer checked_verdicts;
-  integer checked_reads;
+  integer checked_accesses;
 
   // progress of the long runs
   always @(posedge clk) begin
@@ -178,8 +178,8 @@ module brc_afd_gate_tb;
   task read_stimulus;
     begin
       if ($fgets(stim_line, stim_fd) == 0) begin
-        $display("case ended after %0d cycles: %0d verdicts and %0d register reads compared",
-                 cycle, checked_verdicts, checked_reads);
+        $display("case ended after %0d cycles: %0d verdicts and %0d register accesses compared",
+                 cycle, checked_verdicts, checked_accesses);
         if ($fgets(line, expect_fd) != 0) begin
           $display("ERROR expected-output file is longer than the stimulus file");
           finish_failed;
@@ -226,7 +226,7 @@ module brc_afd_gate_tb;
       end
       if (exp_apb_pready) begin
         compare_field("apb_prdata", exp_apb_prdata, apb_prdata, exp_apb_mask);
-        checked_reads = checked_reads + 1;
+        checked_accesses = checked_accesses + 1;
       end
 
       if (errors != 0) begin
@@ -570,7 +570,7 @@ module brc_afd_gate_tb;
     cycle = 0;
     errors = 0;
     checked_verdicts = 0;
-    checked_reads = 0;
+    checked_accesses = 0;
     macro_check = 1'b0;
     macro_x_count = 0;
     collisions = 0;
