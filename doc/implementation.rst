@@ -235,7 +235,7 @@ the range of latency over the register clock pins at each corner:
 Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC      Clock BC      DRC
                                       WC      WC      BC      BC
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
-``brc_afd_lookup``    b60f4be 18,926  +89.1   +81.0   +255.7  +25.0   156.7-187.9   89.0-109.0    0
+``brc_afd_lookup``    b802394 19,060  +74.5   +82.6   +248.9  +19.7   160.5-194.4   91.9-113.0    0
 ``brc_afd_sched``     0c5339f 3,449   +118.2  +91.4   +273.7  +26.7   118.0-135.2   60.0-69.3     0
 ``brc_afd_meter``     618cb9d 279     +107.8  +90.4   +270.4  +28.1   67.1-78.8     31.9-37.0     0
 ``brc_afd_decide``    618cb9d 15,260  +138.8  +81.7   +282.6  +23.7   149.1-188.2   83.7-106.8    0
@@ -264,21 +264,23 @@ revision was replaced.
 The way bank is ``brc_afd_store_bank`` with its 16 macros, laid out again
 with unchanged RTL for the abstract of the third store attempt, with the
 same figures as before. The counters' RTL has not changed since their
-layout. The lookup row is the layout of its RTL before its internal signals
-were renamed. ``make equiv`` synthesizes the lookup with its submodules from
-the current sources and from commit 3e65a18 and proves the two netlists
-equivalent with ``yosys-abc dsec``, so that layout is kept. The flow's own
-netlist of the lookup had 14,772 cells after the renaming of its own signals
-against 14,730 before, because ABC's mapping depends on the order of names,
-as described for the configuration above. After the signals of its hash and
-rollover modules and four ports of its update module were renamed, the flow
-mapped it to 14,977 cells on commit 074351a. ``make equiv`` passed on commit
-074351a for both the lookup and the fair-share controller.
+layout.
 
-The fair-share controller was laid out again on commit 053cd6e, whose RTL
-is the final one, after its arrival decode was selected by the descriptor
-valid. Its layout on commit 4d285f6, before that change, had met every check
-with 12,770 cells and slacks of +93.5, +91.5, +262.2 and +27.6 ps.
+The lookup and the fair-share controller were laid out again on the final
+RTL, the lookup on commit b802394 after its signals and those of its hash,
+rollover and update modules were renamed, and the fair-share controller on
+commit 053cd6e after its arrival decode was selected by the descriptor
+valid. Their earlier layouts had also met every check, the lookup on commit
+b60f4be with 18,926 cells and slacks of +89.1, +81.0, +255.7 and +25.0 ps,
+and the fair-share controller on commit 4d285f6 with 12,770 cells and
+slacks of +93.5, +91.5, +262.2 and +27.6 ps. ``make equiv`` synthesizes each
+of the two from the current sources and from the commit before its change
+(3e65a18 for the lookup, 4d285f6 for the fair-share controller) and proves
+the two netlists equivalent with ``yosys-abc dsec``. Both proofs passed on
+commit 074351a. The flow mapped the lookup to 14,730 cells before the
+renaming, 14,772 after that of its own signals and 14,977 on commit 074351a,
+because ABC's mapping depends on the order of names, as described for the
+configuration above.
 
 The first layout of the rest of the store stopped in clock-tree synthesis.
 Hold repair reached the flow's buffer limit with -258.3 ps left at the way

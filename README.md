@@ -176,7 +176,7 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 
 | Unit | Commit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `brc_afd_lookup` | b60f4be | 18,926 | 2,723.5 | +89.1 | +81.0 | +255.7 | +25.0 | 0 | met; its RTL has only been renamed since, and `make equiv` proves the renamed lookup equivalent to commit 3e65a18, whose lookup is that of b60f4be |
+| `brc_afd_lookup` | b802394 | 19,060 | 2,736.9 | +74.5 | +82.6 | +248.9 | +19.7 | 0 | met on the final RTL |
 | `brc_afd_sched` | 0c5339f | 3,449 | 401.0 | +118.2 | +91.4 | +273.7 | +26.7 | 0 | met |
 | `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
 | `brc_afd_fairshare` | 053cd6e | 12,794 | 1,424.3 | +105.3 | +90.9 | +267.0 | +27.5 | 0 | met on the final RTL |
