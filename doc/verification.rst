@@ -1717,35 +1717,31 @@ unknown.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` was run on commit 618cb9d, whose netlist has 95,121 cells
-(95,055 standard cells), 13,851 flops, 64 fakeram7_2048x39 and 2
-fakeregfile_128x64, with the case files written from the model of that
-commit. The RTL after it differs only in the fair-share arrival decode, which
-``make equiv`` proves equivalent after synthesis. All four runs passed. The
-run times
-of the first four were measured with three layouts and a CI run on the same
-eight cores:
+``make gates`` was run on commit 074351a, whose RTL is the final one. Its
+netlist has 95,268 cells (95,202 standard cells), 13,851 flops, 64
+fakeram7_2048x39 and 2 fakeregfile_128x64. The case files written from the
+model matched the committed ones, and all six runs passed, on eight cores
+with nothing else running. ``make synth`` and ``make gates`` together took
+34 min.
 
 ================ ============================== ============== ==========
 Run              Checked                        Same-row edges Run time
 ================ ============================== ============== ==========
-RTL, case        2,323 verdicts, 21 reads       3,118          under 1 min
+RTL, case        2,323 verdicts, 21 accesses    3,118          under 1 min
 RTL, X-start     control outputs, first verdict 2,816          under 1 min
-Netlist, case    2,323 verdicts, 21 reads       3,118          2,015.7 s
-Netlist, X-start control outputs, first verdict 2,816          901.7 s
 RTL, xdepth      every output, 1,000 verdicts,  2,816          about 1 min
                  32 AR reads
-Netlist, xdepth  every output, 1,000 verdicts,  2,816          4,035.5 s
+Netlist, case    2,323 verdicts, 21 accesses    3,118          976.8 s
+Netlist, X-start control outputs, first verdict 2,816          442.4 s
+Netlist, xdepth  every output, 1,000 verdicts,  2,816          1,800.5 s
                  32 AR reads
 ================ ============================== ============== ==========
 
-The two xdepth runs were added after that run, with the ``make gates``
-commands and the current testbench, beside the configuration layout and other
-builds. The netlist run used the same netlist of commit 618cb9d and the RTL
-run the current RTL. Both read the same AR values (class 1 fell to 0x4DB2A7
-and rose to 0x630539 while idle) and had no unknown output. The RTL of commit
+In the xdepth runs, the RTL and the netlist read the same AR values (class
+1 fell to 0x4DB2A7 and rose to 0x630539 while idle), and AR was below ARMAX
+in 29 of the 32 reads. No output was unknown in either run. The RTL of commit
 618cb9d fails the xdepth run, as described under `X-start test with
-traffic`_, while its netlist passes, because the synthesized decode gives
+traffic`_, while its netlist passed it, because the synthesized decode gives
 zero for an empty slot whatever its class.
 
 At every same-row edge the register-file model returned the whole location

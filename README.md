@@ -107,11 +107,9 @@ This is not a release. Every unit and the way bank meet the checks of
 `make pnr` on the final RTL, but the rest of the store misses BC hold by
 6.9 ps at its best after three layout attempts (see the layout table and the
 known issues), so not every partition meets them. The weighted target is
-also missed with responsive sources. The gate-level checks of `make gates`
-pass on the netlist of commit 618cb9d, whose RTL differs from the final one
-only in the fair-share arrival decode that `make equiv` proves equivalent.
-The block is therefore not called release 1.0, and the `ID` register keeps
-its value.
+also missed with responsive sources. `make gates` passes on the netlist of
+the final RTL (commit 074351a). The block is therefore not called release
+1.0, and the `ID` register keeps its value.
 
 ## Measured results
 
@@ -141,8 +139,9 @@ this repository's RTL, with the settings stated.
 | Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` run on commit 074351a: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
 | Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +982.3 ps; 95,268 cells, 13,851 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,908 µm² | `make synth` (commit 074351a) |
 | Cells of the changed units after synthesis, before the LFSR and fair-share change, after it, and on the final RTL | reported | configuration 35,893, 31,514 and 31,514, drop decision 14,409, 14,531 and 14,531, fair-share controller 10,549, 10,843 and 10,785, scheduler 1,901, 2,086 and 2,086, lookup 14,730, 14,772 and 14,977 | `make synth` (commits 7bb1193, 618cb9d and 074351a) |
-| Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register reads compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 618cb9d) |
-| Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit 618cb9d) |
+| Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register accesses compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 074351a) |
+| Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit 074351a) |
+| Netlist from unknown state, then 16,000 cycles of traffic with a queue-depth swing and an idle class | every output known | pass on the netlist and the RTL: no output unknown, 1,000 verdicts, AR of both classes read 32 times with the same values | `make gates` (commit 074351a) |
 
 The experiments run at T_w = 2^14 cycles unless stated and measure the
 admitted bytes that leave the egress queue over their measured span, which
@@ -185,6 +184,11 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 | `brc_afd_counters` | 450b4e7 | 13,266 | 1,640.8 | +122.3 | +91.6 | +275.1 | +25.4 | 0 | met; RTL unchanged since |
 | `brc_afd_store_bank` (way bank) | 3e65a18 | 2,567 | 54,467.2 | +164.5 | +37.1 | +294.8 | +34.2 | 0 | met |
 | `brc_afd_store` (rest) | 107d410 | 10,005 | 316,614.8 | +44.8 | +54.9 | +20.7 | -6.9 | 0 | missed after three attempts: 18 bank inputs (`st_s4_read`, `lk_s8_entry`) miss hold at BC by 0.4 to 6.9 ps on the second; the third stopped at the hold-buffer limit after the clock tree |
+
+A unit laid out on an earlier commit has the same RTL file at the final
+commit. The include files have changed since only in definitions that such a
+unit does not read (the LFSR seed width and reset value, the APB port widths,
+and six definitions that no unit reads any more).
 
 ## Known issues
 
