@@ -235,7 +235,7 @@ the range of latency over the register clock pins at each corner:
 Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC      Clock BC      DRC
                                       WC      WC      BC      BC
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
-``brc_afd_lookup``    b802394 19,060  +74.5   +82.6   +248.9  +19.7   160.5-194.4   91.9-113.0    0
+``brc_afd_lookup``    42f5b9c 19,060  +74.5   +82.6   +248.9  +19.7   160.5-194.4   91.9-113.0    0
 ``brc_afd_sched``     0c5339f 3,449   +118.2  +91.4   +273.7  +26.7   118.0-135.2   60.0-69.3     0
 ``brc_afd_meter``     618cb9d 279     +107.8  +90.4   +270.4  +28.1   67.1-78.8     31.9-37.0     0
 ``brc_afd_decide``    618cb9d 15,260  +138.8  +81.7   +282.6  +23.7   149.1-188.2   83.7-106.8    0
@@ -267,7 +267,7 @@ same figures as before. The counters' RTL has not changed since their
 layout.
 
 The lookup and the fair-share controller were laid out again on the final
-RTL, the lookup on commit b802394 after its signals and those of its hash,
+RTL, the lookup on commit 42f5b9c after its signals and those of its hash,
 rollover and update modules were renamed, and the fair-share controller on
 commit 053cd6e after its arrival decode was selected by the descriptor
 valid. Their earlier layouts had also met every check, the lookup on commit

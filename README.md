@@ -134,9 +134,9 @@ this repository's RTL, with the settings stated.
 | Equal flows at line rate in fixed rotations of 5, 15 and 17 descriptors, 12,000 descriptors per flow | every flow within three binomial spreads of its expected admitted bytes | largest deviation 1.72, 1.75 and 1.82 spreads; the 16-bit LFSR of the earlier design gave 1.71, 4.01 and 6.80 in one run on a copy of commit 3e65a18 | `make test` (lfsr_rotation) |
 | Line and branch coverage of the RTL | 90% | 100% of 976 lines and 370 branches over the 115 runs other than the experiments, no exclusion; toggles 98.09% | `make coverage` |
 | Cover points of the verification plan | all hit | 109 of 109 | `make coverage` |
-| `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 44 s on commit 074351a: lint 2 s, test 142 s, elab 17 s, coverage 329 s, formal 105 s, mutants 1,006 s, and 3 s of tool checks and installation | `.ci/run` (`make ci`) |
+| `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 4 s on commit b843efb: lint 2 s, test 156 s, elab 20 s, coverage 321 s, formal 133 s, mutants 932 s; 26 min 44 s on commit 074351a, before the checks of the known failures, mutant results and proof assertions were tightened | `.ci/run` (`make ci`) |
 | Formal proofs | pass | 15 of 15 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order and the flush and scrub visit bounds in five tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
-| Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` run on commit 074351a: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
+| Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` runs on commits 074351a and b843efb with the same results: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
 | Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +982.3 ps; 95,268 cells, 13,851 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,908 µm² | `make synth` (commit 074351a) |
 | Cells of the changed units after synthesis, before the LFSR and fair-share change, after it, and on the final RTL | reported | configuration 35,893, 31,514 and 31,514, drop decision 14,409, 14,531 and 14,531, fair-share controller 10,549, 10,843 and 10,785, scheduler 1,901, 2,086 and 2,086, lookup 14,730, 14,772 and 14,977 | `make synth` (commits 7bb1193, 618cb9d and 074351a) |
 | Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register accesses compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 074351a) |
@@ -175,7 +175,7 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 
 | Unit | Commit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `brc_afd_lookup` | b802394 | 19,060 | 2,736.9 | +74.5 | +82.6 | +248.9 | +19.7 | 0 | met on the final RTL |
+| `brc_afd_lookup` | 42f5b9c | 19,060 | 2,736.9 | +74.5 | +82.6 | +248.9 | +19.7 | 0 | met on the final RTL |
 | `brc_afd_sched` | 0c5339f | 3,449 | 401.0 | +118.2 | +91.4 | +273.7 | +26.7 | 0 | met |
 | `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
 | `brc_afd_fairshare` | 053cd6e | 12,794 | 1,424.3 | +105.3 | +90.9 | +267.0 | +27.5 | 0 | met on the final RTL |
