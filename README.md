@@ -134,7 +134,7 @@ this repository's RTL, with the settings stated.
 | Equal flows at line rate in fixed rotations of 5, 15 and 17 descriptors, 12,000 descriptors per flow | every flow within three binomial spreads of its expected admitted bytes | largest deviation 1.72, 1.75 and 1.82 spreads; the 16-bit LFSR of the earlier design gave 1.71, 4.01 and 6.80 in one run on a copy of commit 3e65a18 | `make test` (lfsr_rotation) |
 | Line and branch coverage of the RTL | 90% | 100% of 976 lines and 370 branches over the 115 runs other than the experiments, no exclusion; toggles 98.09% | `make coverage` |
 | Cover points of the verification plan | all hit | 109 of 109 | `make coverage` |
-| `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 4 s on commit b843efb: lint 2 s, test 156 s, elab 20 s, coverage 321 s, formal 133 s, mutants 932 s; 26 min 44 s on commit 074351a, before the checks of the known failures, mutant results and proof assertions were tightened | `.ci/run` (`make ci`) |
+| `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 51 s on commit 1164ed3: lint 2 s, test 152 s, elab 20 s, coverage 309 s, formal 223 s, mutants 905 s; 26 min 4 s on commit b843efb and 26 min 44 s on commit 074351a, before the checks of the known failures, mutant results and proof assertions were tightened | `.ci/run` (`make ci`) |
 | Formal proofs | pass | 15 of 15 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order and the flush and scrub visit bounds in five tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
 | Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` runs on commits 074351a and b843efb with the same results: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
 | Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack +982.3 ps; 95,268 cells, 13,851 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,908 µm² | `make synth` (commit 074351a) |
