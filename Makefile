@@ -207,6 +207,7 @@ pnr:
 GATE_NETLIST := $(BUILD)/syn/results/asap7/brc_afd_top/base/1_2_yosys.v
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 GATE_TB := dv/gates/brc_afd_gate_tb.v dv/gates/fakeram7_2048x39.v dv/gates/fakeregfile_128x64.v
+gate_rtl_compile = iverilog -g2005 -DBRC_ASAP7_MACROS -Irtl/include -o $(1) -s brc_afd_gate_tb $(GATE_TB) $(RTL_SRCS)
 GATE_CASE := dv/tests/cases/gate_case
 GATE_LIMIT ?= 3h
 # the case files depend on the first sampled cycle, which the Verilator seed fixes
@@ -230,8 +231,7 @@ gates: $(GATE_NETLIST) $(BUILD)/sim/e12/V$(TB_TOP)
 	grep "^TEST gate_case PASSED" $(BUILD)/gates/gate_case_rtl.log
 	cmp $(BUILD)/gates/gate_case_stim.txt $(GATE_CASE)_stim.txt
 	cmp $(BUILD)/gates/gate_case_expect.txt $(GATE_CASE)_expect.txt
-	iverilog -g2005 -DBRC_ASAP7_MACROS -Irtl/include -o $(BUILD)/gates/rtl.vvp -s brc_afd_gate_tb \
-		$(GATE_TB) $(RTL_SRCS) > $(BUILD)/gates/compile_rtl.log 2>&1 \
+	$(call gate_rtl_compile,$(BUILD)/gates/rtl.vvp) > $(BUILD)/gates/compile_rtl.log 2>&1 \
 		|| (tail -20 $(BUILD)/gates/compile_rtl.log; exit 1)
 	iverilog -g2005 -o $(BUILD)/gates/netlist.vvp -s brc_afd_gate_tb $(GATE_TB) $(GATE_NETLIST) \
 		$(GATE_CELLS) $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
@@ -259,8 +259,8 @@ gates: $(GATE_NETLIST) $(BUILD)/sim/e12/V$(TB_TOP)
 # a queue-depth swing, traffic and an idle class (the netlist runs it in make gates)
 xdepth:
 	mkdir -p $(BUILD)/xdepth
-	iverilog -g2005 -DBRC_ASAP7_MACROS -Irtl/include -o $(BUILD)/xdepth/rtl.vvp -s brc_afd_gate_tb \
-		$(GATE_TB) $(RTL_SRCS) > $(BUILD)/xdepth/compile.log 2>&1 || (tail -20 $(BUILD)/xdepth/compile.log; exit 1)
+	$(call gate_rtl_compile,$(BUILD)/xdepth/rtl.vvp) > $(BUILD)/xdepth/compile.log 2>&1 \
+		|| (tail -20 $(BUILD)/xdepth/compile.log; exit 1)
 	cd $(BUILD)/xdepth && vvp -n rtl.vvp +xdepth > rtl_xdepth.log 2>&1; \
 		grep -v "^cycle " rtl_xdepth.log | tail -n 12; grep -q "^GATES PASSED" rtl_xdepth.log
 

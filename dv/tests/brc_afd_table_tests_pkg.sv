@@ -382,26 +382,18 @@ package brc_afd_table_tests_pkg;
             found[i].at, found[i].shared, found[i].flow, way));
     endfunction
 
-    // CMD_SIG and CMD_ARG of the next command
-    task load_command(bit [63:0] sig, bit [2:0] cls, bit [3:0] profile = 0, bit pin = 0,
-                      bit [13:0] index = 0);
-      write_expect(TB_CMD_SIG_LO, sig[31:0]);
-      write_expect(TB_CMD_SIG_HI, sig[63:32]);
-      write_expect(TB_CMD_ARG, {2'b0, index, 7'b0, pin, profile, 1'b0, cls});
-    endtask
-
     // w is the CMD_CTRL completion cycle
     task issue(bit [2:0] op, bit [63:0] sig, bit [2:0] cls, bit [3:0] profile, bit pin,
                bit [13:0] index, output bit [31:0] status, output longint unsigned w);
       int        id;
       bit        err;
       bit [31:0] data;
-      load_command(sig, cls, profile, pin, index);
+      command_args(sig, cls, profile, pin, index);
       id = env.apb_post(1, TB_CMD_CTRL, {29'b0, op});
       apb_wait(id, err, data);
       if (err) fail($sformatf("CMD_CTRL write of op %0d refused", op));
       w = env.apb_rsp[id].complete_cycle;
-      do read_reg(TB_CMD_STATUS, status); while (status[0]);
+      wait_command(status);
     endtask
 
     // look up of a key, and the cycle s in which it started
@@ -875,10 +867,10 @@ package brc_afd_table_tests_pkg;
       for (int i = 12; i >= 1; i--) stim.at(s - 64'(i), target, CLS, stim.pick_len());
       for (int i = 1; i <= 12; i++)
       stim.at(s + 64'(i), target, CLS, (i <= lead_len.size()) ? lead_len[i-1] : stim.pick_len());
-      load_command(cmd_sig, CLS, profile, pin, index);
+      command_args(cmd_sig, CLS, profile, pin, index);
       write_at(s - 4, TB_CMD_CTRL, {29'b0, op}, err);
       check(!err, $sformatf("%s: CMD_CTRL refused", what));
-      do read_reg(TB_CMD_STATUS, status); while (status[0]);
+      wait_command(status);
       wait_until(s + 12 + TB_LATENCY + 2);
       for (longint unsigned t = s - 12; t <= s + 12; t++)
       check(log.accepted_at.exists(t) == (t != s), $sformatf(
@@ -1114,7 +1106,7 @@ package brc_afd_table_tests_pkg;
       early = sig_in_free_set(TB_KEY_RESET, early_set);
       last_old = sig_in_free_set(TB_KEY_RESET, last_set);
       first_new = sig_in_free_set(key_new, new_set);
-      load_command(early, 3'd5);
+      command_args(early, 3'd5);
 
       // install written in w0 and the key in w0+3; the install waits for the first free slot in
       // w0+4 and uses the old key, and a look up written after the key waits for the sweep
@@ -1333,13 +1325,13 @@ package brc_afd_table_tests_pkg;
       int        read_id;
       bit        err;
       bit [31:0] data;
-      load_command(sig, cls);
+      command_args(sig, cls);
       id = post_write_at(w, TB_CMD_CTRL, {29'b0, TB_OP_LOOKUP});
       read_id = env.apb_post(0, TB_CMD_STATUS, 0, 4'hf, longint'(w) + longint'(offset) - 1);
       apb_wait(id, err, data);
       check(!err, "CMD_CTRL refused");
       apb_wait(read_id, err, status);
-      do read_reg(TB_CMD_STATUS, data); while (data[0]);
+      wait_command(data);
     endtask
 
     virtual task body();
