@@ -459,15 +459,21 @@ accepted.
 Scrub sweep
 ~~~~~~~~~~~
 
-With p the value of ``SCRUB_CFG`` in a boundary cycle b, a scrub pass starts
-in b when the epoch E_s of the window that starts in b+1 is a multiple of
-2^p. The pass runs from cycle b+1 to the cycle of its last visit, both
-included, and ``STATUS.SCRUB_ACTIVE`` is high in exactly the cycles in which a
-pass runs. A pass makes 4,104 visits, one in each slot that falls to it: sets
-0 to 4,095 and then the shared entries of classes 0 to 7. In a set, every
-valid, unpinned, stale entry takes valid = 0, and every valid, pinned entry
-is rolled over to E with zero length. A shared entry is rolled over to E
-with zero length.
+Each scrub pass has a period P, the value of ``SCRUB_CFG`` in the boundary
+cycle in which the pass starts. A pass starts in a boundary cycle b when the
+epoch E_s of the window that starts in b+1 is a multiple of 2^q. While a pass
+runs in b, q is the period P of that pass. Otherwise q is the value of
+``SCRUB_CFG`` in b. A write to ``SCRUB_CFG`` therefore takes effect at the
+next boundary when no pass runs, and otherwise at the first start after the
+running pass, which keeps its own period to the end.
+
+The pass runs from cycle b+1 to the cycle of its last visit, both included,
+and ``STATUS.SCRUB_ACTIVE`` is high in exactly the cycles in which a pass
+runs. A pass makes 4,104 visits, one in each slot that falls to it: sets 0 to
+4,095 and then the shared entries of classes 0 to 7. In a set, every valid,
+unpinned, stale entry takes valid = 0, and every valid, pinned entry is
+rolled over to E with zero length. A shared entry is rolled over to E with
+zero length.
 
 A pass that still runs in a boundary cycle at which a new pass starts is
 replaced by the new pass, which starts again at set 0 in the next cycle, so
@@ -476,11 +482,10 @@ visits, and while a flush sweep runs it advances only in the cycles that it
 forces as a late pass. Init and flush sweeps neither start nor end a pass.
 
 Let t0 be the first cycle in which a pass runs and (E - E_s) mod 2^EPOCH_W
->= 2^(p-1), with E the epoch and p the value of ``SCRUB_CFG`` in cycle t0.
-The pass is late from t0+1. ``desc_ready`` is then low in the cycles t0+4,
-t0+8, t0+12 and so on, for as long as that pass runs. A pass that replaces a
-late pass is not late. If p does not change during the pass, t0 is the first
-cycle of the window with epoch E_s + 2^(p-1).
+>= 2^(P-2), with E the epoch of cycle t0. This is the first cycle of the
+window with epoch E_s + 2^(P-2). The pass is late from t0+1. ``desc_ready``
+is then low in the cycles t0+4, t0+8, t0+12 and so on, for as long as that
+pass runs. A pass that replaces a late pass is not late.
 
 A cycle forced by a late pass goes to a waiting marker, command or init visit
 first and otherwise to the scrub visit, never to a flush visit. A marker
@@ -491,14 +496,28 @@ low, at least one therefore makes a scrub visit. A late pass makes its next
 visit within 12 cycles of the latest of t0, its previous visit and the last
 cycle in which ``INIT_BUSY`` was high. A late pass during which ``INIT_BUSY``
 stays low makes its last visit by cycle t0 + 49,248 (12 x 4,104), for any
-traffic, commands and flushes. That is less than four windows at T_w = 2^14,
-and with p unchanged the next pass starts 2^(p-1) >= 8 windows after t0, so
-the pass ends before it is replaced.
+traffic, commands and flushes. At T_w = 2^14 that cycle lies in the window
+with epoch E_s + 2^(P-2) + 3 or earlier, well before the next start at
+E_s + 2^P.
 
-With the reset value p = 11 at T_w = 2^14 no slot is forced within 2^24
-cycles of continuous traffic. The scrub keeps every stored epoch within
-2^EPOCH_W - 1 windows of the current one, which is why the ranges of
-``AGE_LIMIT`` and ``SCRUB_CFG`` depend on EPOCH_W.
+While ``INIT_BUSY`` stays low, every pass therefore ends before the next one
+starts, and the next start comes at most 2^SCRUB_MAX windows after the start
+of a pass, for any sequence of ``SCRUB_CFG`` writes. Two consecutive visits
+of one set are then at most 2^SCRUB_MAX + 2^(SCRUB_MAX-2) + 3 epochs apart.
+A visit keeps an unpinned entry only when it is younger than the age limit,
+and the age limit is at most AGE_MAX, so a valid entry is at most
+AGE_MAX - 1 + 2^SCRUB_MAX + 2^(SCRUB_MAX-2) + 3 windows old when the next
+visit reaches it: 57 at EPOCH_W = 6 and 2,817 at EPOCH_W = 12. That is below
+2^EPOCH_W for every EPOCH_W, so the scrub keeps every stored epoch of a valid
+entry and every shared entry within 2^EPOCH_W - 1 windows of the current one,
+and no age is taken modulo 2^EPOCH_W from an older epoch. An init sweep that
+holds a pass back clears every set and restarts every shared entry, so the
+bound holds across it. This is why the ranges of ``AGE_LIMIT`` and
+``SCRUB_CFG`` depend on EPOCH_W.
+
+With the reset value of ``SCRUB_CFG`` (SCRUB_MAX, 11 at EPOCH_W = 12) and
+T_w = 2^14, the first pass starts in window 2,048 and the first slot is
+forced in window 2,560, about 0.11 s after reset, under continuous traffic.
 
 Rate metering
 -------------
@@ -758,6 +777,9 @@ Flush written during an init sweep              Marker started after the init
 Init sweep starting during a flush sweep        Flush sweep ends, no further
                                                 flush visit
 Scrub boundary during a running scrub pass      Pass restarted at set 0
+``SCRUB_CFG`` write while a scrub pass runs     The pass keeps its period, and
+                                                the new value sets the next
+                                                start after it
 Late scrub pass and flush sweep                 A cycle forced by the pass
                                                 goes to the scrub visit, any
                                                 other slot to the flush visit
@@ -783,7 +805,7 @@ Offset  Name                 Type Reset        Fields
 0x00C   FLUSH                WO   \-           [2:0] class to flush
 0x010   LFSR_SEED            RW   0x0000ACE1   [30:0] seed, nonzero
 0x014   AGE_LIMIT            RW   16 [#]_      [7:0] age limit in windows
-0x018   SCRUB_CFG            RW   SCRUB_MAX    [3:0] p, a pass every 2^p
+0x018   SCRUB_CFG            RW   SCRUB_MAX    [3:0] P, a pass every 2^P
                                                windows
 0x020   HASH_KEY_LO          RW   0x9E3779B9   K[31:0]
 0x024   HASH_KEY_HI          RW   0x7F4A7C15   K[63:32]
