@@ -104,6 +104,7 @@ module brc_afd_sched #(
   reg sch_scrub_run;
   reg [SCH_IDX_W-1:0] sch_scrub_index;
   reg [EPOCH_W-1:0] sch_scrub_epoch;
+  reg [AFD_SHIFT_W-1:0] sch_scrub_shift;
   reg sch_scrub_late;
   reg [SCH_PHASE_W-1:0] sch_scrub_phase;
 
@@ -343,15 +344,17 @@ module brc_afd_sched #(
     end
   end
 
-  // scrub pass
+  // scrub pass, whose period is taken once at its start and holds until it ends, so that no
+  // sequence of SCRUB_CFG writes can restart a pass before it turns late and finishes
+  wire [AFD_SHIFT_W-1:0] sch_scrub_period = sch_scrub_run ? sch_scrub_shift : cfg_scrub_shift;
   wire [EPOCH_W-1:0] sch_epoch_next = mtr_epoch + SCH_EPOCH_ONE;
-  wire [EPOCH_W-1:0] sch_scrub_mask = ~({EPOCH_W{1'b1}} << cfg_scrub_shift);
-  wire [EPOCH_W-1:0] sch_scrub_half = (SCH_EPOCH_ONE << cfg_scrub_shift) >> 1;
+  wire [EPOCH_W-1:0] sch_scrub_mask = ~({EPOCH_W{1'b1}} << sch_scrub_period);
+  wire [EPOCH_W-1:0] sch_scrub_quarter = (SCH_EPOCH_ONE << sch_scrub_shift) >> 2;
   wire [EPOCH_W-1:0] sch_scrub_age = mtr_epoch - sch_scrub_epoch;
   wire sch_scrub_start = mtr_boundary & ((sch_epoch_next & sch_scrub_mask) == {EPOCH_W{1'b0}});
   wire sch_scrub_run_next = sch_scrub_start | (sch_scrub_run & ~sch_scrub_last_s0);
   wire sch_scrub_late_next = ~sch_scrub_start & sch_scrub_run_next &
-      (sch_scrub_late | (sch_scrub_age >= sch_scrub_half));
+      (sch_scrub_late | (sch_scrub_age >= sch_scrub_quarter));
   wire [SCH_PHASE_W-1:0] sch_scrub_phase_next = sch_scrub_late ? sch_scrub_phase + SCH_PHASE_ONE :
       {SCH_PHASE_W{1'b0}};
 
@@ -360,6 +363,7 @@ module brc_afd_sched #(
       sch_scrub_run   <= 1'b0;
       sch_scrub_index <= {SCH_IDX_W{1'b0}};
       sch_scrub_epoch <= {EPOCH_W{1'b0}};
+      sch_scrub_shift <= AFD_RST_SCRUB_SHIFT;
       sch_scrub_late  <= 1'b0;
       sch_scrub_phase <= {SCH_PHASE_W{1'b0}};
     end else begin
@@ -369,6 +373,7 @@ module brc_afd_sched #(
       if (sch_scrub_start) begin
         sch_scrub_index <= {SCH_IDX_W{1'b0}};
         sch_scrub_epoch <= sch_epoch_next;
+        sch_scrub_shift <= cfg_scrub_shift;
       end else if (sch_take_scrub_s0) begin
         sch_scrub_index <= sch_scrub_last_s0 ? {SCH_IDX_W{1'b0}} : sch_scrub_index + SCH_IDX_ONE;
       end
