@@ -313,9 +313,8 @@ A forced marker or command is therefore started in the forced cycle unless a
 request ahead of it takes the slot. A command with a marker ahead of it is
 started by cycle w+33. The flush rule lets a waiting command go first and
 still makes the next flush visit by cycle p+32. Two things can delay the
-visit by one cycle each: a command written in cycle p+31 or p+32 that takes
-the forced slot, and a cycle forced by a late scrub pass, which goes to the
-scrub visit. A ``CMD_CTRL`` write is refused while a command is busy, so
+visit by one cycle each: a waiting command that takes the forced slot, and a
+cycle forced by a late scrub pass, which goes to the scrub visit. A ``CMD_CTRL`` write is refused while a command is busy, so
 commands start at least ten cycles apart and the next flush visit is made by
 cycle p+34.
 
@@ -459,13 +458,13 @@ accepted.
 Scrub sweep
 ~~~~~~~~~~~
 
-Each scrub pass has a period P, the value of ``SCRUB_CFG`` in the boundary
-cycle in which the pass starts. A pass starts in a boundary cycle b when the
-epoch E_s of the window that starts in b+1 is a multiple of 2^q. While a pass
-runs in b, q is the period P of that pass. Otherwise q is the value of
-``SCRUB_CFG`` in b. A write to ``SCRUB_CFG`` therefore takes effect at the
-next boundary when no pass runs, and otherwise at the first start after the
-running pass, which keeps its own period to the end.
+Each scrub pass has a period P. A pass starts in a boundary cycle b when the
+epoch E_s of the window that starts in b+1 is a multiple of 2^q, and q
+becomes the period of the new pass. While a pass runs in b, q is the period
+of that pass. Otherwise q is the value of ``SCRUB_CFG`` in b. A write to
+``SCRUB_CFG`` therefore takes effect at the first boundary at which no pass
+runs, and a running pass keeps its period to the end, as does a pass that
+replaces it.
 
 The pass runs from cycle b+1 to the cycle of its last visit, both included,
 and ``STATUS.SCRUB_ACTIVE`` is high in exactly the cycles in which a pass
@@ -485,7 +484,8 @@ Let t0 be the first cycle in which a pass runs and (E - E_s) mod 2^EPOCH_W
 >= 2^(P-2), with E the epoch of cycle t0. This is the first cycle of the
 window with epoch E_s + 2^(P-2). The pass is late from t0+1. ``desc_ready``
 is then low in the cycles t0+4, t0+8, t0+12 and so on, for as long as that
-pass runs. A pass that replaces a late pass is not late.
+pass runs. A pass that replaces another does not take over its lateness and
+is late from its own t0+1.
 
 A cycle forced by a late pass goes to a waiting marker, command or init visit
 first and otherwise to the scrub visit, never to a flush visit. A marker
@@ -502,18 +502,21 @@ E_s + 2^P.
 
 While ``INIT_BUSY`` stays low, every pass therefore ends before the next one
 starts, and the next start comes at most 2^SCRUB_MAX windows after the start
-of a pass, for any sequence of ``SCRUB_CFG`` writes. Two consecutive visits
+of a pass, for any sequence of ``SCRUB_CFG`` writes, because every epoch
+that is a multiple of 2^SCRUB_MAX is a multiple of 2^q for every legal q. Two consecutive visits
 of one set are then at most 2^SCRUB_MAX + 2^(SCRUB_MAX-2) + 3 epochs apart.
 A visit keeps an unpinned entry only when it is younger than the age limit,
 and the age limit is at most AGE_MAX, so a valid entry is at most
 AGE_MAX - 1 + 2^SCRUB_MAX + 2^(SCRUB_MAX-2) + 3 windows old when the next
 visit reaches it: 57 at EPOCH_W = 6 and 2,817 at EPOCH_W = 12. That is below
-2^EPOCH_W for every EPOCH_W, so the scrub keeps every stored epoch of a valid
-entry and every shared entry within 2^EPOCH_W - 1 windows of the current one,
-and no age is taken modulo 2^EPOCH_W from an older epoch. An init sweep that
-holds a pass back clears every set and restarts every shared entry, so the
-bound holds across it. This is why the ranges of ``AGE_LIMIT`` and
-``SCRUB_CFG`` depend on EPOCH_W.
+2^EPOCH_W for every EPOCH_W. From the end of each init sweep, which clears
+every set and restarts every shared entry, and while ``INIT_BUSY`` stays low,
+the scrub therefore keeps every stored epoch of a valid entry and every
+shared entry within 2^EPOCH_W - 1 windows of the current one, and no age is
+taken modulo 2^EPOCH_W from an older epoch. While ``INIT_BUSY`` is high no
+descriptor is accepted and no command is started, so no operation sees the
+table. This is why the ranges of ``AGE_LIMIT`` and ``SCRUB_CFG`` depend on
+EPOCH_W.
 
 With the reset value of ``SCRUB_CFG`` (SCRUB_MAX, 11 at EPOCH_W = 12) and
 T_w = 2^14, the first pass starts in window 2,048 and the first slot is
@@ -777,9 +780,10 @@ Flush written during an init sweep              Marker started after the init
 Init sweep starting during a flush sweep        Flush sweep ends, no further
                                                 flush visit
 Scrub boundary during a running scrub pass      Pass restarted at set 0
-``SCRUB_CFG`` write while a scrub pass runs     The pass keeps its period, and
-                                                the new value sets the next
-                                                start after it
+``SCRUB_CFG`` write while a scrub pass runs     The pass keeps its period,
+                                                and the new value applies from
+                                                the first boundary at which no
+                                                pass runs
 Late scrub pass and flush sweep                 A cycle forced by the pass
                                                 goes to the scrub visit, any
                                                 other slot to the flush visit

@@ -344,8 +344,8 @@ module brc_afd_sched #(
     end
   end
 
-  // scrub pass, whose period is taken once at its start and holds until it ends, so that no
-  // sequence of SCRUB_CFG writes can restart a pass before it turns late and finishes
+  // scrub pass, whose period is taken from SCRUB_CFG only at a start with no pass running, so
+  // that no sequence of writes can restart a pass before it turns late and ends
   wire [AFD_SHIFT_W-1:0] sch_scrub_period = sch_scrub_run ? sch_scrub_shift : cfg_scrub_shift;
   wire [EPOCH_W-1:0] sch_epoch_next = mtr_epoch + SCH_EPOCH_ONE;
   wire [EPOCH_W-1:0] sch_scrub_mask = ~({EPOCH_W{1'b1}} << sch_scrub_period);
@@ -373,7 +373,7 @@ module brc_afd_sched #(
       if (sch_scrub_start) begin
         sch_scrub_index <= {SCH_IDX_W{1'b0}};
         sch_scrub_epoch <= sch_epoch_next;
-        sch_scrub_shift <= cfg_scrub_shift;
+        sch_scrub_shift <= sch_scrub_period;
       end else if (sch_take_scrub_s0) begin
         sch_scrub_index <= sch_scrub_last_s0 ? {SCH_IDX_W{1'b0}} : sch_scrub_index + SCH_IDX_ONE;
       end
