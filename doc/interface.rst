@@ -113,10 +113,12 @@ access cycle (``apb_psel`` and ``apb_penable`` high) is cycle e completes in
 cycle w = e+1, in which ``apb_pready`` is high. The register operation is
 carried out at the end of cycle e: a write takes effect from cycle w, and a
 read returns the state held in cycle e. ``apb_pready`` is low in every other
-cycle and during reset. ``apb_paddr[1:0]`` are ignored. ``apb_pprot`` is
-ignored. A write whose ``apb_pstrb`` is not 4'b1111 completes with
-``apb_pslverr`` and changes nothing. A read, or a write that completes with
-``apb_pslverr``, returns ``apb_prdata`` of zero on error.
+cycle and during reset. An access whose access phase is open in T0 is served
+as if T0 were its first access cycle, and completes in T0+1.
+``apb_paddr[1:0]`` are ignored. ``apb_pprot`` is ignored. A write whose
+``apb_pstrb`` is not 4'b1111 completes with ``apb_pslverr`` and changes
+nothing. A read, or a write that completes with ``apb_pslverr``, returns
+``apb_prdata`` of zero on error.
 
 Reset
 -----
@@ -725,16 +727,17 @@ The following complete with ``apb_pslverr`` high and change nothing:
 * a write to a read-only register;
 * a write with ``apb_pstrb`` other than 4'b1111;
 * a write of an out-of-range value: ``WIN_CFG.K`` outside 14 to 20,
-  ``TUPD_CFG`` below 8, ``LFSR_SEED`` with bits [30:0] all zero,
-  ``AGE_LIMIT`` outside 2 to AGE_MAX, ``SCRUB_CFG`` outside 4 to SCRUB_MAX,
-  or ``CMD_CTRL.OP`` of 0 or 7;
+  ``TUPD_CFG.N`` below 8, ``LFSR_SEED[30:0]`` of zero, ``AGE_LIMIT[7:0]``
+  outside 2 to AGE_MAX, ``SCRUB_CFG.P`` outside 4 to SCRUB_MAX, or
+  ``CMD_CTRL.OP`` of 0 or 7;
 * a write to the shadow bank or to ``COMMIT`` while a commit is pending;
 * a write to ``CMD_CTRL`` while a command is busy;
 * a write to ``FLUSH`` while ``STATUS.FLUSH_BUSY`` is high.
 
 AGE_MAX is 255 for EPOCH_W of 10 or more and 2^(EPOCH_W-2) - 1 otherwise.
 SCRUB_MAX is EPOCH_W - 1, at most 11. A read of a write-only register returns
-zero without error. Reserved bits read as zero and ignore writes.
+zero without error. Reserved bits read as zero and ignore writes. A range
+check looks at the field alone, so reserved bits never cause an error.
 
 A table command that cannot complete sets ``CMD_STATUS.FAIL``: an install
 into a set whose four ways are pinned, and an unpin, set profile, delete or

@@ -317,8 +317,11 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
        default profile stored by each new flow
    * - ``apb_errors``
      - every APB error case and every register after reset, with 0x108 among
-       the unmapped words (builds with ``EPOCH_W`` of 12 and 6)
-     - reset values, ``pslverr`` on each error
+       the unmapped words, and a write to each range-checked register that
+       sets reserved bits beside an in-range field (builds with ``EPOCH_W``
+       of 12 and 6)
+     - reset values, ``pslverr`` on each error, no error for reserved bits,
+       the field taken and the reserved bits read as zero
    * - ``forced_slot``
      - table commands and a flush marker under saturating traffic
      - exactly one forced slot within 32 cycles of each request, marker

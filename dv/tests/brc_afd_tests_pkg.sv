@@ -1181,6 +1181,26 @@ package brc_afd_tests_pkg;
       write_expect(TB_CMD_CTRL, 7, 1);
       read_expect(TB_CMD_STATUS, 0);
 
+      // reserved bits beside an in-range field
+      write_expect(TB_WIN_CFG, 32'h0000_002f);
+      read_expect(TB_WIN_CFG, 15);
+      write_expect(TB_WIN_CFG, 32'h0000_002e);
+      read_expect(TB_WIN_CFG, 14);
+      write_expect(TB_TUPD_CFG, 32'h0100_0010);
+      read_expect(TB_TUPD_CFG, 16);
+      write_expect(TB_TUPD_CFG, 32'hff00_0008);
+      read_expect(TB_TUPD_CFG, 8);
+      write_expect(TB_LFSR_SEED, 32'h8000_4444);
+      read_expect(TB_LFSR_SEED, 32'h4444);
+      write_expect(TB_SCRUB_CFG, 32'hffff_fff5);
+      read_expect(TB_SCRUB_CFG, 5);
+      write_expect(TB_CMD_CTRL, {29'h1fff_ffff, TB_OP_READ});
+      wait_command(status);
+      check(status == 32'h0000_0002, $sformatf("read command with reserved bits set: status 0x%08h", status));
+      write_expect(TB_AGE_LIMIT, 32'hffff_ff03);
+      read_expect(TB_AGE_LIMIT, 3);
+      wait_cycles(TB_INIT_DELAY + TB_INIT_VISITS + 10);
+
       // a command while one is busy
       write_expect(TB_CMD_CTRL, {29'b0, TB_OP_READ});
       write_expect(TB_CMD_CTRL, {29'b0, TB_OP_READ}, 1);
