@@ -21,11 +21,14 @@ Results
 -------
 
 Every proof is run from the repository root, and ``make formal`` runs the
-four side by side. Every task passed in the ``make formal`` stage of the
-``.ci/run`` run on commit 074351a, from a clean clone with an empty HOME on
-eight cores with nothing else running. Run times are the wall-clock times
-that SymbiYosys reported in that run, with the four proofs and their tasks
-sharing the eight cores, and they vary with the machine's load.
+four side by side. Every task of the FIFO, store and forwarding proofs
+passed in the ``make formal`` stage of the ``.ci/run`` run on commit
+074351a, from a clean clone with an empty HOME on eight cores with nothing
+else running. The scheduler proof changed with the scrub period and was run
+again alone, with ``make -j2 formal-brc_afd_sched``, so that its seven tasks
+shared two cores on a machine that was running other jobs. Every one of its
+tasks passed. Run times are the wall-clock times that SymbiYosys reported,
+and they vary with the machine's load.
 
 .. list-table::
    :header-rows: 1
@@ -43,9 +46,9 @@ sharing the eight cores, and they vary with the machine's load.
      - 17 s
    * - Scheduler
      - ``sby -f formal/brc_afd_sched.sby --prefix build/formal/brc_afd_sched``
-     - abc pdr
+     - abc pdr, smtbmc bitwuzla
      - proved, unbounded
-     - 104 s
+     - 255 s
    * - Store
      - ``sby -f formal/brc_afd_store.sby --prefix build/formal/brc_afd_store``
      - smtbmc bitwuzla
@@ -62,13 +65,20 @@ is that of its longest task. The FIFO proof has one task per depth (2, 3, 4,
 5, 8 and 32) and a cover task that reaches a tagged pair read back and a pop
 from a full FIFO within 16 cycles. The depth 32 task and the cover task took
 17 s each, the depth 8 task 9 s and the others at most 3 s. The scheduler
-proof splits its properties over five tasks, which took 104 s (``cmd``),
-48 s (``flush``), 31 s (``scrub``), 26 s (``mark``) and 18 s (``slots``).
+proof splits its properties over seven tasks. With two job slots, ``period``
+and ``ends`` passed within 5 s of the start, and ``mark``, ``scrub``,
+``cmd``, ``flush`` and ``slots`` passed after 95 s, 101 s, 217 s, 234 s and
+255 s. Because the seven tasks shared two cores, these are not the times of
+the tasks alone. Run side by side on the same loaded machine, with the
+harness of the previous revision in both, the ``slots`` task took 102 s on
+the scheduler before the scrub period change and 289 s after it, so the
+change slows PDR on that task.
 
-The store proof closes by k-induction at depth 12, and the forwarding proof
-at depth 4. In both, the depth is also the length of the base case, so
-neither proof is bounded. The forwarding proof also has a ``cover`` task,
-which took 40 s beside the 32 s of its ``prove`` task.
+The store proof closes by k-induction at depth 12, the forwarding proof and
+the ``ends`` task of the scheduler proof at depth 4. In each, the depth is
+also the length of the base case, so none of them is bounded. The forwarding
+proof also has a ``cover`` task, which took 40 s beside the 32 s of its
+``prove`` task.
 
 FIFO
 ----
@@ -147,7 +157,9 @@ Scheduler
 ``brc_afd_sched`` is proved with EPOCH_W = 6, the smallest legal width.
 EPOCH_W only sets the width of the epoch used to time scrub passes, and the
 epoch, the window boundary and every other meter, configuration and
-fair-share input are free, so scrub passes may start at any boundary. The
+fair-share input are free, so scrub passes may start at any boundary. Only
+the ``ends`` task ties the epoch and the boundary to the rate meter (see
+`Scrub period`_). The
 init sweep keeps its full length of 4,104 visits, because the scheduler has
 no parameter for it. PDR handles the sweep counter without unrolling it, and
 the deep counterexamples of the planted faults below lie about 4,140 cycles
@@ -166,7 +178,9 @@ decision and the verdict FIFO drive them:
   transferred verdicts is above zero), and ``dec_vrd_pop`` high in the
   cycle after each transfer, from a flop in the harness as in the drop
   decision;
-* ``cfg_cmd_kind`` is one of the six table command kinds.
+* ``cfg_cmd_kind`` is one of the six table command kinds;
+* ``cfg_scrub_shift`` lies within 4 to SCRUB_MAX (4 or 5 at EPOCH_W = 6),
+  because ``SCRUB_CFG`` refuses other values.
 
 None of these is tighter than the real units. The configuration unit
 refuses a command until its result is written at s+8, so the next request
@@ -209,6 +223,21 @@ Harness property           Checker twin           Statement
                                                   late and the last cycle with ``sch_init_busy`` high
 ``a_flush_bound``          ``a_flush_progress``   A flush visit is made within 34 cycles of the marker or
                                                   the previous visit, unless init visit 0 is stamped
+``a_scrub_start``          ``a_scrub_start``      A scrub pass starts exactly at a boundary whose next epoch
+                                                  is a multiple of 2^q, with q the period of the running
+                                                  pass, or ``cfg_scrub_shift`` when no pass runs
+``a_scrub_restart``        ``a_scrub_restart``    In the cycle after a start the pass runs from visit 0, is
+                                                  not late and holds the next epoch as E_s
+``a_scrub_shift_load``     ``a_scrub_shift_load`` ``sch_scrub_shift`` takes ``cfg_scrub_shift`` of the start
+                                                  cycle
+``a_scrub_shift_hold``     ``a_scrub_shift_hold`` ``sch_scrub_shift`` changes only in the cycle after a start
+``a_scrub_late_rise``      ``a_scrub_late_rise``  A pass turns late only in the cycle after one in which it
+                                                  ran, did not start and was at least a quarter of its
+                                                  period old
+``a_scrub_late_due``       ``a_scrub_late_due``   A pass that was at least a quarter of its period old in
+                                                  the previous cycle, and still runs, is late
+``a_scrub_ends``           ``a_scrub_ends``       A late pass with ``sch_init_busy`` low since it turned
+                                                  late ends before the next start
 ========================== ====================== ============================================================
 
 ``a_credit_free`` takes the cycles in which an init sweep or a forced slot
@@ -233,6 +262,69 @@ forced scrub cycle, which gives 34 cycles. Both bounds are tight (see
 `Planted faults`_). ``sch_init_start`` follows the stamp of init visit 0 by
 one cycle, so ``a_flush_bound`` exempts the stamp cycle itself, taken from
 the scheduler's stamp condition.
+
+Scrub period
+~~~~~~~~~~~~
+
+The harness keeps its own period and E_s for the running pass, loaded from
+``cfg_scrub_shift`` and the next epoch at each start that the rule of the
+interface specification gives, and the ``period`` task proves the six
+properties from ``a_scrub_start`` to ``a_scrub_late_due`` against them. The
+epoch is free in that task, so the age of a pass can jump past a quarter of
+its period, and the lateness properties compare with at least a quarter. In
+simulation the epoch steps by one a window, and the checker twin of
+``a_scrub_late_rise`` requires the age to equal a quarter.
+
+The ``ends`` task proves ``a_scrub_ends`` by k-induction at depth 4 with
+smtbmc and bitwuzla. It assumes what the rate meter guarantees: the epoch
+starts at 0 after reset and steps by one in the cycle after each boundary
+(``m_epoch_step``), and boundaries are at least 2^14 cycles apart, the
+window at its smallest T_w (``m_window_min``). It also assumes
+``a_scrub_bound``, which the ``scrub`` task proves under the same command
+spacing and fewer assumptions, so every trace of the ``ends`` task meets it.
+The other tasks drop the two meter assumptions.
+
+A pass reaches a quarter of its period in the first cycle t0 of a window,
+and it is late from t0+1. It then needs at most 12 x 4,104 = 49,248 cycles,
+which is less than four windows of 2^14 cycles. A start needs a next epoch
+that is a multiple of 2^P, while E_s is a multiple of 16 and the pass turns
+late at an age of 2^(P-2), so the next start comes at least eight windows
+after the pass turned late. The harness counts the cycles, scrub visits and
+boundaries since the pass turned late, and the task asserts the following
+lemmas beside ``a_scrub_ends`` and ``a_scrub_start``. They read the
+registers of ``brc_afd_sched`` and hold for this RTL only. Only
+``a_scrub_index_range`` has a checker twin (``a_scrub_idx_range``).
+
+========================== =================================================================
+Harness lemma              Statement
+========================== =================================================================
+``a_scrub_model``          While a pass runs, ``sch_scrub_shift`` and ``sch_scrub_epoch``
+                           equal the harness's period and E_s, the period is legal and E_s
+                           is a multiple of 16
+``a_scrub_index_range``    ``sch_scrub_index`` is at most 4,103
+``a_scrub_turn``           A running pass that is not late is younger than a quarter of its
+                           period, or exactly that old in the first cycle of a window
+``a_late_age``             A late pass is a quarter of its period plus the boundaries since
+                           it turned late old, and its visit gap is below 12
+``a_late_visits``          The cycles since the pass turned late are at most 12 times its
+                           visits since then plus the visit gap, and those visits are at
+                           most ``sch_scrub_index``
+``a_late_windows``         The cycles since the pass turned late, plus one, are at least
+                           2^14 times the boundaries since then plus the cycles since the
+                           last boundary
+========================== =================================================================
+
+The lemmas ``a_late_visits`` and ``a_scrub_index_range`` also prove the
+whole-pass figure of the interface specification, because together they
+place the last visit of a late pass with ``sch_init_busy`` low by cycle
+t0 + 49,248.
+
+The proof holds at EPOCH_W = 6, where the period is 4 or 5. The argument
+above does not depend on the period, but no larger EPOCH_W was run. With the
+window lowered to 2^12 cycles in a copy of the harness, the induction step
+fails on ``a_scrub_ends``, because eight windows of 2^12 cycles are shorter
+than the 49,248 cycles that the lemmas allow a late pass. At 2^13 cycles it
+passes.
 
 Store
 -----
@@ -357,10 +449,11 @@ copies of the RTL with one planted fault. The faults were applied to copies
 in the build folder, never to ``rtl/``. Where a fault failed several
 properties at the same step, all are listed.
 
-The FIFO and store faults were run on the RTL of this revision. The
-scheduler and lookup faults were run before commit 0c5339f, which added the
-31-bit LFSR to the scheduler and renamed its signals. The lookup's signals
-were renamed later as well, and neither set has been run again.
+The FIFO and store faults and the scrub period faults were run on the RTL of
+this revision. The other scheduler faults and the lookup faults were run
+before commit 0c5339f, which added the 31-bit LFSR to the scheduler and
+renamed its signals. The lookup's signals were renamed later as well, and
+neither set has been run again.
 
 ======== ============================================================ ======================= ==========
 Unit     Fault                                                        Failing property        Step
@@ -386,6 +479,8 @@ Sched    marker forced one cycle late [#old]_                         ``a_mark_b
 Sched    flush visits take the forced scrub slot (old rule) [#old]_   ``a_scrub_bound``       15 [#bmc]_
 Sched    scrub bound lowered to 11 cycles [#old]_                     ``a_scrub_bound``       14 [#bmc]_
 Sched    flush bound lowered to 33 cycles [#old]_                     ``a_flush_bound``       35 [#bmc]_
+Sched    start mask from ``cfg_scrub_shift`` while a pass runs        ``a_scrub_start``       3
+Sched    late at half the period instead of a quarter                 ``a_scrub_late_due``    5
 Store    S4 read not gated by the S3 way read                         ``a_read_copy``         2
 Store    S5 copy select inverted                                      ``a_select_read_copy``  4
 Store    write to the copy that S4 reads                              ``a_one_access``,       7
@@ -428,9 +523,10 @@ Not covered
 
 * The stamps of the scheduler (epoch, bank, generation, AR, profiles, flush
   marks, LFSR sample) are checked only by the bound checker in simulation.
-* The sweep bounds are proved between visits only. The whole-sweep
-  figures (a flush sweep within 34 x 4,096 cycles, a late scrub pass within
-  12 x 4,104 cycles) follow from them and are not proved as such.
+* The flush sweep bound is proved between visits only. Its whole-sweep
+  figure (34 x 4,096 cycles) follows from it and is not proved as such.
+* The scrub period and ``a_scrub_ends`` are proved at EPOCH_W = 6 only,
+  with periods of 4 and 5.
 * The forwarding proof says nothing about the values that the S7 update
   computes. The lookup testbench and the top-level tests check them against
   the reference model.

@@ -34,13 +34,17 @@ module brc_afd_sched_formal #(
 
   `include "brc_afd_params.vh"
   `include "brc_afd_op.vh"
+  `include "brc_afd_regs.vh"
 
   localparam int OWED_W = 7;
+  localparam int SCH_INDEX_W = 13;
   localparam int WAIT_W = 7;
   localparam int GAP_W = 6;
   localparam int CMD_SPACE = 9;
   localparam int SCRUB_GAP = 12;
   localparam int FLUSH_GAP = 34;
+  localparam int WINDOW_W = AFD_K_MIN;
+  localparam int LATE_W = 22;
 
   logic desc_ready;
   logic dec_vrd_pop;
@@ -114,7 +118,8 @@ module brc_afd_sched_formal #(
 
   // environment: one APB write completes per cycle at most, a command or
   // flush is not requested while the previous one is busy, a verdict is
-  // transferred only when one is owed, and command kinds are legal
+  // transferred only when one is owed, and command kinds and the scrub period
+  // are legal
   logic [OWED_W-1:0] owed;
   logic cmd_busy;
   logic [3:0] cmd_since;
@@ -126,6 +131,7 @@ module brc_afd_sched_formal #(
     assume (!cfg_flush_req || !sch_flush_busy);
     assume (!vrd_transfer || owed != '0);
     assume (cfg_cmd_kind >= AFD_OPK_INSTALL && cfg_cmd_kind <= AFD_OPK_READ);
+    assume (cfg_scrub_shift >= 4'(AFD_SCRUB_MIN) && cfg_scrub_shift <= 4'(AFD_SCRUB_MAX));
   end
 
   // verdicts owed and requests outstanding
@@ -214,6 +220,96 @@ module brc_afd_sched_formal #(
     end
   end
 
+  // scrub period and start, from a period of the harness's own; the epoch is free, so the age
+  // of a pass can jump past a quarter of its period
+  logic [3:0] scrub_period;
+  logic [EPOCH_W-1:0] scrub_epoch;
+  logic scrub_start_q;
+  logic [3:0] cfg_shift_q;
+  logic [3:0] scrub_shift_q;
+  logic scrub_late_q;
+  logic scrub_due_q;
+
+  wire [3:0] scrub_rule_shift = sch_scrub_active ? scrub_period : cfg_scrub_shift;
+  wire [EPOCH_W-1:0] epoch_next = mtr_epoch + EPOCH_W'(1);
+  wire scrub_start_rule = mtr_boundary &&
+      (epoch_next & ((EPOCH_W'(1) << scrub_rule_shift) - EPOCH_W'(1))) == '0;
+  wire [EPOCH_W-1:0] scrub_age = mtr_epoch - scrub_epoch;
+  wire [EPOCH_W-1:0] scrub_quarter = EPOCH_W'((1 << scrub_period) >> 2);
+  wire scrub_due = sch_scrub_active && !scrub_start_rule && scrub_age >= scrub_quarter;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_period  <= 4'd0;
+      scrub_epoch   <= '0;
+      scrub_start_q <= 1'b0;
+      cfg_shift_q   <= 4'd0;
+      scrub_shift_q <= AFD_RST_SCRUB_SHIFT;
+      scrub_late_q  <= 1'b0;
+      scrub_due_q   <= 1'b0;
+    end else begin
+      if (scrub_start_rule) begin
+        scrub_period <= cfg_scrub_shift;
+        scrub_epoch  <= epoch_next;
+      end
+      scrub_start_q <= scrub_start_rule;
+      cfg_shift_q   <= cfg_scrub_shift;
+      scrub_shift_q <= u_sched.sch_scrub_shift;
+      scrub_late_q  <= u_sched.sch_scrub_late;
+      scrub_due_q   <= scrub_due;
+    end
+  end
+
+  // epoch and window as the meter drives them, assumed in the ends task only: the epoch steps by
+  // one after each boundary, and a window lasts at least 2^14 cycles
+  logic [ EPOCH_W-1:0] epoch_count;
+  logic [WINDOW_W-1:0] window_count;
+
+  always_comb begin
+    m_epoch_step : assume (mtr_epoch == epoch_count);
+    m_window_min : assume (!mtr_boundary || window_count == '1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_count  <= '0;
+      window_count <= '0;
+    end else begin
+      epoch_count <= epoch_count + EPOCH_W'(mtr_boundary);
+      window_count <= mtr_boundary ? '0 : (window_count == '1) ? window_count : window_count + 1'b1;
+    end
+  end
+
+  // a late pass with no init sweep busy since it turned late: cycles, visits and boundaries since
+  // the cycle in which it turned late
+  logic scrub_init_seen;
+  logic [LATE_W-1:0] late_cycles;
+  logic [LATE_W-1:0] late_visits;
+  logic [EPOCH_W-1:0] late_windows;
+
+  wire scrub_clean = u_sched.sch_scrub_late && !scrub_init_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_init_seen <= 1'b0;
+      late_cycles     <= '0;
+      late_visits     <= '0;
+      late_windows    <= '0;
+    end else begin
+      scrub_init_seen <= !scrub_start_rule &&
+          (scrub_init_seen || (sch_init_busy && (scrub_due || u_sched.sch_scrub_late)));
+      if (!u_sched.sch_scrub_late || sch_init_busy) begin
+        late_cycles  <= '0;
+        late_visits  <= '0;
+        late_windows <= '0;
+      end else begin
+        late_cycles  <= late_cycles + 1'b1;
+        late_visits  <= late_visits + LATE_W'(u_sched.sch_take_scrub_s0);
+        late_windows <= late_windows + EPOCH_W'(mtr_boundary);
+      end
+    end
+  end
+
   // credits, a transfer counted from the cycle after it, when dec_vrd_pop is high
   a_owed_bound :
   assert property (@(posedge clk) !rst_n || owed <= OWED_W'(AFD_CREDITS));
@@ -255,6 +351,64 @@ module brc_afd_sched_formal #(
   a_mark_bound :
   assert property (@(posedge clk) !rst_n || !mark_track || mark_s1 ||
                    mark_wait <= WAIT_W'(AFD_SLOT_WAIT));
+
+  // scrub start at a multiple of the running pass's own period, or of SCRUB_CFG when none runs
+  a_scrub_start :
+  assert property (@(posedge clk) !rst_n || u_sched.sch_scrub_start == scrub_start_rule);
+
+  a_scrub_restart :
+  assert property (@(posedge clk) !rst_n || !scrub_start_q ||
+                   (sch_scrub_active && u_sched.sch_scrub_index == '0 && !u_sched.sch_scrub_late &&
+                    u_sched.sch_scrub_epoch == scrub_epoch));
+
+  a_scrub_shift_load :
+  assert property (@(posedge clk) !rst_n || !scrub_start_q || u_sched.sch_scrub_shift == cfg_shift_q);
+
+  a_scrub_shift_hold :
+  assert property (@(posedge clk) !rst_n || scrub_start_q ||
+                   u_sched.sch_scrub_shift == scrub_shift_q);
+
+  // late from the cycle after the age of a running pass reaches a quarter of its period
+  a_scrub_late_rise :
+  assert property (@(posedge clk) !rst_n || !u_sched.sch_scrub_late || scrub_late_q || scrub_due_q);
+
+  a_scrub_late_due :
+  assert property (@(posedge clk) !rst_n || !sch_scrub_active || !scrub_due_q ||
+                   u_sched.sch_scrub_late);
+
+  // a late pass with no init sweep busy ends before the next start
+  a_scrub_ends :
+  assert property (@(posedge clk) !rst_n || !scrub_clean || !u_sched.sch_scrub_start);
+
+  // lemmas of the ends task on the registers of brc_afd_sched, which hold for this RTL only
+  a_scrub_model :
+  assert property (@(posedge clk) !rst_n || !sch_scrub_active ||
+                   (u_sched.sch_scrub_shift == scrub_period && u_sched.sch_scrub_epoch == scrub_epoch &&
+                    scrub_period >= 4'(AFD_SCRUB_MIN) && scrub_period <= 4'(AFD_SCRUB_MAX) &&
+                    scrub_epoch[AFD_SCRUB_MIN-1:0] == '0));
+
+  a_scrub_index_range :
+  assert property (@(posedge clk) !rst_n ||
+                   u_sched.sch_scrub_index <= SCH_INDEX_W'(AFD_SWEEP_VISITS - 1));
+
+  a_scrub_turn :
+  assert property (@(posedge clk) !rst_n || !sch_scrub_active || u_sched.sch_scrub_late ||
+                   scrub_age < scrub_quarter ||
+                   (scrub_age == scrub_quarter && window_count == '0));
+
+  a_late_age :
+  assert property (@(posedge clk) !rst_n || !scrub_clean ||
+                   (scrub_age == scrub_quarter + late_windows && scrub_gap < GAP_W'(SCRUB_GAP)));
+
+  a_late_visits :
+  assert property (@(posedge clk) !rst_n || !scrub_clean ||
+                   (late_cycles <= late_visits * LATE_W'(SCRUB_GAP) + LATE_W'(scrub_gap) &&
+                    late_visits <= LATE_W'(u_sched.sch_scrub_index)));
+
+  a_late_windows :
+  assert property (@(posedge clk) !rst_n || !scrub_clean ||
+                   late_cycles + LATE_W'(1) >=
+                   (LATE_W'(late_windows) << WINDOW_W) + LATE_W'(window_count));
 
   // a late pass visits within 12 cycles outside init sweeps, and a flush
   // visit follows the marker or the previous visit within 34 cycles

@@ -9,6 +9,7 @@ module brc_afd_sched_chk #(
     input logic [30:0] cfg_seed,
     input logic cfg_seed_load,
     input logic cfg_init_req,
+    input logic [3:0] cfg_scrub_shift,
     input logic cfg_cmd_req,
     input logic cfg_flush_req,
     input logic [2:0] cfg_flush_cls,
@@ -17,6 +18,7 @@ module brc_afd_sched_chk #(
     input logic [31:0] cfg_dprof,
     input logic [31:0] cfg_sprof,
     input logic [EPOCH_W-1:0] mtr_epoch,
+    input logic mtr_boundary,
     input logic [2:0] mtr_kc,
     input logic [2:0] mtr_kp,
     input logic [191:0] fs_ar,
@@ -29,6 +31,9 @@ module brc_afd_sched_chk #(
     input logic [30:0] sch_lfsr,
     input logic [12:0] sch_init_index,
     input logic [12:0] sch_scrub_index,
+    input logic [EPOCH_W-1:0] sch_scrub_epoch,
+    input logic [3:0] sch_scrub_shift,
+    input logic sch_scrub_start,
     input logic sch_scrub_late,
     input logic sch_flush_run,
     input logic [4:0] take_s0
@@ -309,6 +314,74 @@ module brc_afd_sched_chk #(
       kind_s1 == AFD_OPK_SCRUB_SET || kind_s1 == AFD_OPK_SCRUB_SHARED |-> $past(
       sch_scrub_active
   ));
+
+  // scrub period and start, from a period of the checker's own
+  logic [3:0] scrub_period;
+  logic [EPOCH_W-1:0] scrub_epoch;
+
+  wire [3:0] scrub_rule_shift = sch_scrub_active ? scrub_period : cfg_scrub_shift;
+  wire [EPOCH_W-1:0] epoch_next = mtr_epoch + EPOCH_W'(1);
+  wire scrub_start_rule = mtr_boundary &&
+      (epoch_next & ((EPOCH_W'(1) << scrub_rule_shift) - EPOCH_W'(1))) == '0;
+  wire [EPOCH_W-1:0] scrub_age = mtr_epoch - scrub_epoch;
+  wire [EPOCH_W-1:0] scrub_quarter = EPOCH_W'((1 << scrub_period) >> 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_period <= 4'd0;
+      scrub_epoch  <= '0;
+    end else if (scrub_start_rule) begin
+      scrub_period <= cfg_scrub_shift;
+      scrub_epoch  <= epoch_next;
+    end
+  end
+
+  a_scrub_start :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_scrub_start == scrub_start_rule);
+
+  a_scrub_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_scrub_start |=> sch_scrub_active && sch_scrub_index == 13'd0 && !sch_scrub_late &&
+      sch_scrub_epoch == scrub_epoch);
+
+  a_scrub_shift_load :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_scrub_start |=> sch_scrub_shift == $past(
+      cfg_scrub_shift
+  ));
+
+  a_scrub_shift_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !sch_scrub_start |=> $stable(
+      sch_scrub_shift
+  ));
+
+  // the epoch steps by one a window, so lateness rises at an age of exactly a quarter
+  a_scrub_late_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sch_scrub_late
+  ) |-> $past(
+      sch_scrub_active && !sch_scrub_start && scrub_age == scrub_quarter
+  ));
+
+  a_scrub_late_due :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_scrub_active && $past(
+      sch_scrub_active && !sch_scrub_start && scrub_age >= scrub_quarter
+  ) |-> sch_scrub_late);
+
+  // a late pass with no init sweep busy since it turned late ends before the next start
+  logic scrub_init_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_init_seen <= 1'b0;
+    end else begin
+      scrub_init_seen <= !sch_scrub_start && (scrub_init_seen || (sch_init_busy && (sch_scrub_late ||
+          (sch_scrub_active && scrub_age >= scrub_quarter))));
+    end
+  end
+
+  a_scrub_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_scrub_late && !scrub_init_seen |-> !sch_scrub_start);
 
   // sweep progress: a late scrub pass outside init sweeps, and the flush sweep
   int scrub_gap;

@@ -32,6 +32,9 @@ module brc_afd_cover #(
     sch_op_s1,
     sch_init_busy,
     sch_scrub_active,
+    sch_scrub_start,
+    sch_scrub_shift,
+    cfg_scrub_shift,
     take_s0,
     lk_s7_kind,
     lk_s7_cls,
@@ -83,6 +86,9 @@ module brc_afd_cover #(
   input logic [AFD_OP_W-1:0] sch_op_s1;
   input logic sch_init_busy;
   input logic sch_scrub_active;
+  input logic sch_scrub_start;
+  input logic [AFD_SHIFT_W-1:0] sch_scrub_shift;
+  input logic [AFD_SHIFT_W-1:0] cfg_scrub_shift;
   input logic [4:0] take_s0;
   input logic [AFD_OPK_W-1:0] lk_s7_kind;
   input logic [AFD_CLS_W-1:0] lk_s7_cls;
@@ -232,6 +238,22 @@ module brc_afd_cover #(
 
   c_forced_scrub_visit :
   cover property (@(posedge clk) disable iff (!core_rst_n) forced && take_s0[0] && sch_scrub_active);
+
+  // scrub period, where sch_scrub_shift still holds the period of the last pass when the next starts
+  logic scrub_started;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) scrub_started <= 1'b0;
+    else if (sch_scrub_start) scrub_started <= 1'b1;
+  end
+
+  c_scrub_cfg_in_pass :
+  cover property (@(posedge clk) disable iff (!core_rst_n)
+      sch_scrub_active && cfg_scrub_shift != $past(cfg_scrub_shift));
+
+  c_scrub_period_change :
+  cover property (@(posedge clk) disable iff (!core_rst_n)
+      sch_scrub_start && scrub_started && cfg_scrub_shift != sch_scrub_shift);
 
   c_credit_stall :
   cover property (@(posedge clk) disable iff (!core_rst_n) desc_valid && !desc_ready && outstanding == Credits);

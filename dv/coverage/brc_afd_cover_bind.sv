@@ -32,6 +32,9 @@ bind brc_afd_top brc_afd_cover #(
     .sch_op_s1       (sch_op_s1),
     .sch_init_busy   (sch_init_busy),
     .sch_scrub_active(sch_scrub_active),
+    .sch_scrub_start (u_sched.sch_scrub_start),
+    .sch_scrub_shift (u_sched.sch_scrub_shift),
+    .cfg_scrub_shift (cfg_scrub_shift),
     .take_s0         ({
       u_sched.sch_take_mark_s0,
       u_sched.sch_take_cmd_s0,

@@ -250,9 +250,10 @@ Each item is one open point and its reason.
 - No gate-level simulation with back-annotated delays is run. The gate tests
   use the netlist before placement with zero-delay cells, and the netlist
   case starts the macros from a seeded pattern.
-- The whole-pass bounds of the flush and scrub sweeps (34 x 4,096 and
-  12 x 4,104 cycles) are derived, not proved, because the scheduler proof at
-  EPOCH_W = 6 proves only the gap between consecutive visits.
+- The whole-pass bound of the flush sweep (34 x 4,096 cycles) is derived,
+  not proved, because the scheduler proof proves only the gap between
+  consecutive flush visits. The scrub pass bound (12 x 4,104 cycles) is
+  proved at EPOCH_W = 6 only.
 - The forwarding proof covers three sets with behavioural memories and says
   nothing about the values the S7 update computes. The tests check those
   values against the reference model.
