@@ -228,8 +228,8 @@ Harness property           Checker twin           Statement
                                                   pass, or ``cfg_scrub_shift`` when no pass runs
 ``a_scrub_restart``        ``a_scrub_restart``    In the cycle after a start the pass runs from visit 0, is
                                                   not late and holds the next epoch as E_s
-``a_scrub_shift_load``     ``a_scrub_shift_load`` ``sch_scrub_shift`` takes ``cfg_scrub_shift`` of the start
-                                                  cycle
+``a_scrub_shift_load``     ``a_scrub_shift_load`` ``sch_scrub_shift`` takes q of the start cycle, so a pass
+                                                  that replaces another keeps its period
 ``a_scrub_shift_hold``     ``a_scrub_shift_hold`` ``sch_scrub_shift`` changes only in the cycle after a start
 ``a_scrub_late_rise``      ``a_scrub_late_rise``  A pass turns late only in the cycle after one in which it
                                                   ran, did not start and was at least a quarter of its
@@ -267,7 +267,7 @@ Scrub period
 ~~~~~~~~~~~~
 
 The harness keeps its own period and E_s for the running pass, loaded from
-``cfg_scrub_shift`` and the next epoch at each start that the rule of the
+q and the next epoch at each start that the rule of the
 interface specification gives, and the ``period`` task proves the six
 properties from ``a_scrub_start`` to ``a_scrub_late_due`` against them. The
 epoch is free in that task, so the age of a pass can jump past a quarter of

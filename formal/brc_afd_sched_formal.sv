@@ -225,7 +225,7 @@ module brc_afd_sched_formal #(
   logic [3:0] scrub_period;
   logic [EPOCH_W-1:0] scrub_epoch;
   logic scrub_start_q;
-  logic [3:0] cfg_shift_q;
+  logic [3:0] rule_shift_q;
   logic [3:0] scrub_shift_q;
   logic scrub_late_q;
   logic scrub_due_q;
@@ -243,17 +243,17 @@ module brc_afd_sched_formal #(
       scrub_period  <= 4'd0;
       scrub_epoch   <= '0;
       scrub_start_q <= 1'b0;
-      cfg_shift_q   <= 4'd0;
+      rule_shift_q  <= 4'd0;
       scrub_shift_q <= AFD_RST_SCRUB_SHIFT;
       scrub_late_q  <= 1'b0;
       scrub_due_q   <= 1'b0;
     end else begin
       if (scrub_start_rule) begin
-        scrub_period <= cfg_scrub_shift;
+        scrub_period <= scrub_rule_shift;
         scrub_epoch  <= epoch_next;
       end
       scrub_start_q <= scrub_start_rule;
-      cfg_shift_q   <= cfg_scrub_shift;
+      rule_shift_q  <= scrub_rule_shift;
       scrub_shift_q <= u_sched.sch_scrub_shift;
       scrub_late_q  <= u_sched.sch_scrub_late;
       scrub_due_q   <= scrub_due;
@@ -362,7 +362,7 @@ module brc_afd_sched_formal #(
                     u_sched.sch_scrub_epoch == scrub_epoch));
 
   a_scrub_shift_load :
-  assert property (@(posedge clk) !rst_n || !scrub_start_q || u_sched.sch_scrub_shift == cfg_shift_q);
+  assert property (@(posedge clk) !rst_n || !scrub_start_q || u_sched.sch_scrub_shift == rule_shift_q);
 
   a_scrub_shift_hold :
   assert property (@(posedge clk) !rst_n || scrub_start_q ||

@@ -331,7 +331,7 @@ module brc_afd_sched_chk #(
       scrub_period <= 4'd0;
       scrub_epoch  <= '0;
     end else if (scrub_start_rule) begin
-      scrub_period <= cfg_scrub_shift;
+      scrub_period <= scrub_rule_shift;
       scrub_epoch  <= epoch_next;
     end
   end
@@ -346,7 +346,7 @@ module brc_afd_sched_chk #(
 
   a_scrub_shift_load :
   assert property (@(posedge clk) disable iff (!rst_n) sch_scrub_start |=> sch_scrub_shift == $past(
-      cfg_scrub_shift
+      scrub_rule_shift
   ));
 
   a_scrub_shift_hold :

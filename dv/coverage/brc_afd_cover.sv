@@ -253,7 +253,11 @@ module brc_afd_cover #(
 
   c_scrub_period_change :
   cover property (@(posedge clk) disable iff (!core_rst_n)
-      sch_scrub_start && scrub_started && cfg_scrub_shift != sch_scrub_shift);
+      sch_scrub_start && !sch_scrub_active && scrub_started && cfg_scrub_shift != sch_scrub_shift);
+
+  c_scrub_replace_period :
+  cover property (@(posedge clk) disable iff (!core_rst_n)
+      sch_scrub_start && sch_scrub_active && cfg_scrub_shift != sch_scrub_shift);
 
   c_credit_stall :
   cover property (@(posedge clk) disable iff (!core_rst_n) desc_valid && !desc_ready && outstanding == Credits);
