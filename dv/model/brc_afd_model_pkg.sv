@@ -245,6 +245,7 @@ package brc_afd_model_pkg;
     bit sc_done;
     int unsigned sc_visits;
     int unsigned sc_epoch;
+    int unsigned sc_period;
     bit sc_late;
     longint unsigned sc_t0;
 
@@ -395,6 +396,7 @@ package brc_afd_model_pkg;
       sc_done   = 0;
       sc_visits = 0;
       sc_epoch  = 0;
+      sc_period = scrub_max;
       sc_late   = 0;
       sc_t0     = 0;
 
@@ -796,10 +798,14 @@ package brc_afd_model_pkg;
       int unsigned next_bank;
       bit blocked;
       int unsigned scrub_p;
+      int unsigned scrub_q;
 
       in_reset = 0;
       blocked  = must_block(cyc);
       scrub_p  = {28'd0, scrub_reg};
+
+      // a pass that runs in this cycle, its last visit included, sets the period of the next start
+      scrub_q  = sc_on ? sc_period : scrub_p;
 
       // command result visible from s+9
       if (pr_valid && cyc == pr_cycle) begin
@@ -827,8 +833,8 @@ package brc_afd_model_pkg;
         end
       end
 
-      // a running scrub pass turns late with the epoch and SCRUB_CFG of this cycle
-      if (sc_on && !sc_late && ((epoch_abs - sc_epoch) & epoch_mask) >= (1 << (scrub_p - 1))) begin
+      // a running scrub pass turns late a quarter of its own period after its start
+      if (sc_on && !sc_late && ((epoch_abs - sc_epoch) & epoch_mask) >= (1 << (sc_period - 2))) begin
         sc_late = 1;
         sc_t0   = cyc;
       end
@@ -935,10 +941,11 @@ package brc_afd_model_pkg;
         sc_on   = 0;
         sc_done = 0;
       end
-      if (boundary && (epoch_abs & ((1 << scrub_p) - 1)) == 0) begin
+      if (boundary && (epoch_abs & ((1 << scrub_q) - 1)) == 0) begin
         sc_on     = 1;
         sc_visits = 0;
         sc_epoch  = epoch_abs;
+        sc_period = scrub_p;
         sc_late   = 0;
       end
 

@@ -949,35 +949,39 @@ module brc_afd_model_selftest;
     rd_field(12'h004, 32'h18, 32'h10);
     rd_field(12'h004, 32'h18, 32'h00);
 
-    // under full load the pass of epoch 32 (from 573,440) is late from t0 = 704,512, the first
-    // cycle of epoch 40, and takes only the forced cycles t0+4k; a flush written in 705,001 takes
-    // the forced cycle 705,004 for its marker, so the pass ends one forced cycle later, in
-    // t0+16,420, while the flush sweep gives way to it in 705,036 and makes its visits in 705,037
-    // and every 32 cycles after, the last in 836,077; the pass of epoch 48 runs from 835,584
+    // under full load the pass of epoch 32 (from 573,440) keeps P = 4 when SCRUB_CFG = 5 is
+    // written in 600,000, so it is late from t0 = 638,976, the first cycle of epoch 36, and takes
+    // only the forced cycles t0+4k; a flush written in 639,465 takes the forced cycle 639,468 for
+    // its marker, so the pass ends one forced cycle later, in t0+16,420, while the flush sweep
+    // gives way to it in 639,500 and makes its visits in 639,501 and every 32 cycles after, the
+    // last in 770,541; no pass starts at epochs 40 and 44, which are not multiples of 2^5
     full_until(573439);
     full_tick(.eval(1), .addr(12'h004));
     check(last_rdata[4] == 0, "SCRUB_ACTIVE low in the boundary cycle");
     full_tick(.eval(1), .addr(12'h004));
     check(last_rdata[4] == 1, "SCRUB_ACTIVE high after the boundary into epoch 32");
-    full_until(705000);
+    full_until(600000);
+    full_tick(.eval(1), .write(1), .addr(12'h018), .wdata(5));
+    check(!last_err, "SCRUB_CFG written in a running pass");
+    full_until(639464);
     full_tick(.eval(1), .write(1), .addr(12'h00c), .wdata(5));
     check(!last_err, "flush in a late pass accepted");
-    full_until(705041);
-    check(was_forced(705004) && was_forced(705036) && was_forced(705037) &&
-          forced_between(705001, 705039) == 10, "marker and scrub visit ahead of the flush visit");
-    full_until(720932);
+    full_until(639505);
+    check(was_forced(639468) && was_forced(639500) && was_forced(639501) &&
+          forced_between(639465, 639503) == 10, "marker and scrub visit ahead of the flush visit");
+    full_until(655396);
     full_tick(.eval(1), .addr(12'h004));
     check(last_rdata[4:3] == 2'b11, "SCRUB_ACTIVE high in the last visit");
-    check(forced_between(0, 704515) == 0 && was_forced(704516) && was_forced(704520) &&
-          was_forced(720932) && forced_between(704516, 720932) == 4105 + 497,
+    check(forced_between(0, 638979) == 0 && was_forced(638980) && was_forced(638984) &&
+          was_forced(655396) && forced_between(638980, 655396) == 4105 + 497,
           "late pass forces every fourth cycle");
     full_tick(.eval(1), .addr(12'h004));
     check(last_rdata[4:3] == 2'b01, "SCRUB_ACTIVE low after 4,104 visits");
-    full_until(836077);
+    full_until(770541);
     full_tick(.eval(1), .addr(12'h004));
-    check(last_rdata[4:3] == 2'b11 && was_forced(836077), "flush sweep in its last visit");
+    check(last_rdata[4:3] == 2'b01 && was_forced(770541), "flush sweep in its last visit");
     full_tick(.eval(1), .addr(12'h004));
-    check(last_rdata[4:3] == 2'b10 && forced_between(720933, 836078) == 3599,
+    check(last_rdata[4:3] == 2'b00 && forced_between(655397, 770542) == 3599,
           "flush visits every 32 cycles once the pass is over");
     check(m.rule_errors == 0, "no descriptor where desc_ready is low");
   endtask
