@@ -108,11 +108,11 @@ package brc_afd_cov_tests_pkg;
       write_expect(TB_SCRUB_CFG, 4);
       start(14);
 
-      // pass starts after the boundary into epoch 16, its deadline is 8 windows later
+      // pass starts after the boundary into epoch 16, its deadline is 4 windows later
       wait_window(16);
       forced_start = env.n_forced;
-      wait_window(24);
-      deadline = env.boundaries[23];
+      wait_window(20);
+      deadline = env.boundaries[19];
       check(env.n_forced == forced_start, $sformatf(
             "%0d forced slots before the scrub deadline", env.n_forced - forced_start));
       wait_cycles(4 * TB_INIT_VISITS + 2000);

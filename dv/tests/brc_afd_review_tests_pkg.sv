@@ -1095,7 +1095,7 @@ package brc_afd_review_tests_pkg;
       int late_window;
       longint unsigned late;
       pass = passes_checked + 1;
-      late_window = (pass << SCRUB_P) + (1 << (SCRUB_P - 1));
+      late_window = (pass << SCRUB_P) + (1 << (SCRUB_P - 2));
       if (window_index() < 64'(late_window)) return;
       late = env.boundaries[late_window-1] + 1;
       if (env.tcycle < late + LATE_BOUND + 64) return;

@@ -126,6 +126,11 @@ package brc_afd_sweep_tests_pkg;
       return seen.size() != 0 && seen[0].data[b];
     endfunction
 
+    function bit all_seen(int b);
+      foreach (seen[i]) if (!seen[i].data[b]) return 0;
+      return seen.size() != 0;
+    endfunction
+
     // cycle of the first read of the last run that saw bit b low after high, or -1
     function longint fall_of(int b);
       bit high;
@@ -321,10 +326,10 @@ package brc_afd_sweep_tests_pkg;
       write_expect(TB_SCRUB_CFG, 4);
       start(14);
 
-      // a pass starts after the boundary into epoch 16 and has 8 windows before its deadline
+      // a pass starts after the boundary into epoch 16 and has 4 windows before its deadline
       wait_window(15);
       boundary = env.next_boundary();
-      limit = boundary + 9 * (64'd1 << 14) + 4 * TB_INIT_VISITS;
+      limit = boundary + 5 * (64'd1 << 14) + 4 * TB_INIT_VISITS;
       if (load == 60) begin
         poll_span(boundary - 40 + phase(), boundary + 1500);
         check(seen[$].data[4], "scrub pass not active 1,500 cycles after its boundary");
@@ -335,7 +340,7 @@ package brc_afd_sweep_tests_pkg;
         check(first_seen(4) && fall >= 0, $sformatf("pass after the flush: SCRUB_ACTIVE fell in %0d",
                                                     fall));
       end else if (load == 100) begin
-        late = boundary + 1 + 8 * (64'd1 << 14);
+        late = boundary + 1 + 4 * (64'd1 << 14);
         poll_span(boundary - 40 + phase(), late + 1000);
         check(!first_seen(4) && seen[$].data[4], "pass not seen to start, or over before its deadline");
         write_expect(TB_FLUSH, 32'd3);
@@ -354,8 +359,11 @@ package brc_afd_sweep_tests_pkg;
   endclass
 
   // a late pass under full load held to a few visits by init sweeps restarted back to back, so
-  // that it still runs when the pass of epoch 32 replaces it
+  // that it still runs when the pass of epoch 32 replaces it; SCRUB_CFG = 6 is written while it
+  // runs, so the replacement comes from the period of the running pass and takes the new period
   class test_scrub_replace extends sweep_test;
+    localparam longint unsigned WINDOW = 64'd1 << 14;
+
     function new();
       super.new("scrub_replace");
     endfunction
@@ -366,7 +374,7 @@ package brc_afd_sweep_tests_pkg;
 
     virtual task body();
       longint unsigned next_pass;
-      longint unsigned limit;
+      longint unsigned quiet_from;
       int              restarts;
       int              around;
       bit              all_high;
@@ -376,12 +384,13 @@ package brc_afd_sweep_tests_pkg;
       write_expect(TB_SCRUB_CFG, 4);
       start(14);
       wait_window(1);
-      next_pass = env.boundaries[0] + 31 * (64'd1 << 14);
+      next_pass = env.boundaries[0] + 31 * WINDOW;
 
-      // the pass of epoch 16 is late from epoch 24 on; only the cycles after each restart
+      // the pass of epoch 16 is late from epoch 20 on; only the cycles after each restart
       // request, which make no init visit, are left to it
-      wait_window(24);
+      wait_window(20);
       wait_cycles(200);
+      write_expect(TB_SCRUB_CFG, 6);
       restarts = 0;
       around = 0;
       all_high = 1;
@@ -395,21 +404,30 @@ package brc_afd_sweep_tests_pkg;
           if (!seen[i].data[4] || !seen[i].data[0]) all_high = 0;
         end
       end
-      check(restarts >= 60 && around >= 15 && all_high, $sformatf(
+      check(restarts >= 40 && around >= 15 && all_high, $sformatf(
             "%0d restarts, %0d reads around %0d, SCRUB_ACTIVE and INIT_BUSY high in all: %0b",
             restarts, around, next_pass, all_high));
 
-      // the new pass is late from epoch 40 on
-      limit = next_pass + 9 * (64'd1 << 14) + 4 * TB_INIT_VISITS;
-      poll_status(env.tcycle + 2, 4, 300, limit);
-      check(first_seen(4) && fall > longint'(next_pass + 8 * (64'd1 << 14)), $sformatf(
-            "replacing pass ended in %0d, before its deadline", fall));
+      // the new pass has P = 6, so it is not late at epoch 36 and forces no slot before epoch 48
+      quiet_from = env.init_to + 1;
+      poll_span(env.tcycle + 2, next_pass + 1 + 6 * WINDOW);
+      check(all_seen(4) && forced_in(quiet_from, env.tcycle) == 0, $sformatf(
+            "pass of epoch 32 after SCRUB_CFG = 6: SCRUB_ACTIVE high throughout %0b, %0d forced slots by epoch 38",
+            all_seen(4), forced_in(quiet_from, env.tcycle)));
+
+      // idle slots let it finish
+      pool.load = 60;
+      poll_status(env.tcycle + 2, 4, 300, env.tcycle + 30_000);
+      check(fall >= 0 && forced_in(quiet_from, env.tcycle) == 0, $sformatf(
+            "pass of epoch 32 at 60%% load: SCRUB_ACTIVE fell in %0d, %0d forced slots", fall,
+            forced_in(quiet_from, env.tcycle)));
     endtask
   endclass
 
-  // SCRUB_CFG written while a pass runs under full load, with STATUS read back to back throughout:
-  // raised before the old setting would make the pass late, lowered so that it is late at once,
-  // raised again while it is late, and raised in the next pass so that that pass never turns late
+  // SCRUB_CFG written while passes run under full load, with STATUS read back to back: raised to 5
+  // before the pass of epoch 16 turns late and to 6 while it is late, 5 once it has ended, which
+  // starts the pass of epoch 32 with P = 5, and lowered to 4 in that pass, which starts the pass of
+  // epoch 48; every pass keeps the period it started with
   class test_scrub_cfg extends sweep_test;
     localparam longint unsigned WINDOW = 64'd1 << 14;
     localparam longint unsigned LATE_BOUND = 12 * 4104;
@@ -419,18 +437,20 @@ package brc_afd_sweep_tests_pkg;
     endfunction
 
     virtual function longint unsigned budget();
-      return 820_000;
+      return 900_000;
     endfunction
 
-    function bit all_seen(int b);
-      foreach (seen[i]) if (!seen[i].data[b]) return 0;
-      return seen.size() != 0;
+    // no forced slot from the start of a pass to t0+3, and forced slots in t0+4 and t0+8
+    function bit late_from(longint unsigned start, longint unsigned t0);
+      return forced_in(start, t0 + 3) == 0 && forced_in(t0 + 4, t0 + 4) == 1 &&
+          forced_in(t0 + 8, t0 + 8) == 1;
     endfunction
 
     virtual task body();
       longint unsigned b16;
       longint unsigned b32;
-      longint unsigned w_late;
+      longint unsigned b48;
+      longint unsigned t0;
       longint unsigned w_raise;
 
       make_pool(100);
@@ -444,48 +464,51 @@ package brc_afd_sweep_tests_pkg;
       poll_span(b16 - 40 + phase(), b16 + 2 * WINDOW);
       check(!first_seen(4) && seen[$].data[4], "pass of epoch 16 not seen to start");
 
-      // with p = 5 it would turn late only in epoch 32, where the next pass replaces it
+      // raised to 5 in epoch 18, the pass keeps P = 4 and is late from epoch 20
       write_expect(TB_SCRUB_CFG, 5);
-      poll_span(env.tcycle + 2, b16 + 1 + 10 * WINDOW);
-      check(all_seen(4) && forced_in(b16, env.tcycle) == 0, $sformatf(
-            "p raised to 5 in epoch 18: SCRUB_ACTIVE high throughout %0b, %0d forced slots by epoch 26",
-            all_seen(4), forced_in(b16, env.tcycle)));
-
-      // p = 4 in epoch 26 makes the pass late from the cycle after the write
-      write_expect(TB_SCRUB_CFG, 4);
-      w_late = env.tcycle;
-      poll_span(env.tcycle + 2, w_late + 2000);
-      check(forced_in(w_late, w_late + 3) == 0 && forced_in(w_late + 4, w_late + 4) == 1 &&
-                forced_in(w_late + 8, w_late + 8) == 1, $sformatf(
-            "p lowered to 4 in %0d: forced slots in the next 9 cycles %0d", w_late, forced_in(w_late, w_late + 8)));
+      t0 = b16 + 1 + 4 * WINDOW;
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(b16, t0), $sformatf(
+            "SCRUB_CFG = 5 in epoch 18: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            all_seen(4), b16, t0 + 8, forced_in(b16, t0 + 8), t0 + 1));
 
       // raised to 6 while late: the pass stays late and ends within its bound
       write_expect(TB_SCRUB_CFG, 6);
       w_raise = env.tcycle;
-      poll_status(env.tcycle + 2, 4, 300, w_late + LATE_BOUND + 2000);
-      check(fall >= 0 && fall <= longint'(w_late + LATE_BOUND + 8) &&
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8) &&
                 forced_in(w_raise + 1, w_raise + 400) >= 90, $sformatf(
-            "late pass after p raised to 6: SCRUB_ACTIVE fell in %0d, late from %0d, %0d forced slots after the raise",
-            fall, w_late + 1, forced_in(w_raise + 1, w_raise + 400)));
+            "late pass after SCRUB_CFG = 6: SCRUB_ACTIVE fell in %0d, late from %0d, %0d forced slots after the write",
+            fall, t0 + 1, forced_in(w_raise + 1, w_raise + 400)));
 
-      // p = 4 again for the pass of epoch 32, then 11 in epoch 34: never late
-      write_expect(TB_SCRUB_CFG, 4);
+      // 5 with no pass running starts the pass of epoch 32 with P = 5
+      write_expect(TB_SCRUB_CFG, 5);
       wait_window(31);
       b32 = env.next_boundary();
       poll_span(b32 - 40 + phase(), b32 + 2 * WINDOW);
       check(!first_seen(4) && seen[$].data[4], "pass of epoch 32 not seen to start");
-      write_expect(TB_SCRUB_CFG, TB_SCRUB_MAX);
-      poll_span(env.tcycle + 2, b32 + 1 + 10 * WINDOW);
-      check(all_seen(4) && forced_in(b32, env.tcycle) == 0, $sformatf(
-            "p raised to %0d in epoch 34: SCRUB_ACTIVE high throughout %0b, %0d forced slots by epoch 42",
-            TB_SCRUB_MAX, all_seen(4), forced_in(b32, env.tcycle)));
 
-      // idle slots let it finish
+      // lowered to 4 in epoch 34, the pass keeps P = 5 and is late from epoch 40, not 36
+      write_expect(TB_SCRUB_CFG, 4);
+      t0 = b32 + 1 + 8 * WINDOW;
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(b32, t0), $sformatf(
+            "SCRUB_CFG = 4 in epoch 34: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            all_seen(4), b32, t0 + 8, forced_in(b32, t0 + 8), t0 + 1));
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
+            "late pass of epoch 32: SCRUB_ACTIVE fell in %0d, late from %0d", fall, t0 + 1));
+
+      // with no pass running, SCRUB_CFG = 4 starts a pass at epoch 48
       pool.load = 60;
+      wait_window(47);
+      b48 = env.next_boundary();
+      poll_span(b48 - 40 + phase(), b48 + 3000);
+      check(!first_seen(4) && seen[$].data[4], "pass of epoch 48 not seen to start");
       poll_status(env.tcycle + 2, 4, 300, env.tcycle + 30_000);
-      check(fall >= 0 && forced_in(b32, env.tcycle) == 0, $sformatf(
-            "pass of epoch 32 at 60%% load: SCRUB_ACTIVE fell in %0d, %0d forced slots", fall,
-            forced_in(b32, env.tcycle)));
+      check(fall >= 0 && forced_in(b48, env.tcycle) == 0, $sformatf(
+            "pass of epoch 48 at 60%% load: SCRUB_ACTIVE fell in %0d, %0d forced slots", fall,
+            forced_in(b48, env.tcycle)));
     endtask
   endclass
 
