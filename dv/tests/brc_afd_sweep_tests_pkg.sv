@@ -512,12 +512,181 @@ package brc_afd_sweep_tests_pkg;
     endtask
   endclass
 
+  // one flow queued ahead of the pool, and the verdicts of that flow
+  class stim_flow_pool extends brc_afd_stim;
+    brc_afd_stim_list        flow;
+    brc_afd_stim_pool        pool;
+    bit               [63:0] sig;
+    bit               [ 2:0] cls;
+    int                      verdicts;
+    bit                      last_admit;
+    bit                      last_shared;
+    bit               [13:0] last_flow;
+    bit               [13:0] last_len;
+
+    function new(brc_afd_stim_pool background, bit [63:0] flow_sig, bit [2:0] flow_cls);
+      flow = new();
+      pool = background;
+      sig  = flow_sig;
+      cls  = flow_cls;
+    endfunction
+
+    function void send(int n, bit [13:0] len);
+      for (int i = 0; i < n; i++) flow.add(sig, cls, len);
+    endfunction
+
+    virtual function bit next(longint unsigned cycle, output bit [63:0] sig_out,
+                              output bit [2:0] cls_out, output bit [13:0] len);
+      if (!flow.empty()) return flow.next(cycle, sig_out, cls_out, len);
+      return pool.next(cycle, sig_out, cls_out, len);
+    endfunction
+
+    virtual function void on_verdict(longint unsigned cycle, bit [63:0] sig_in, bit [2:0] cls_in,
+                                     bit [13:0] len, bit admit, bit shared, bit [13:0] flow_in);
+      if (sig_in != sig || cls_in != cls) return;
+      verdicts++;
+      last_admit  = admit;
+      last_shared = shared;
+      last_flow   = flow_in;
+      last_len    = len;
+    endfunction
+  endclass
+
+  // SCRUB_CFG written to 4 in the boundary cycle into every odd multiple of 16 and to 5 three
+  // cycles later, under a descriptor in every cycle, while a pinned flow of class 3 stays silent
+  // for a whole epoch horizon after a burst far above its allotment
+  class test_scrub_cfg_starve extends sweep_test;
+    localparam longint unsigned WINDOW = 64'd1 << 14;
+    localparam bit [2:0] C = 3'd3;
+    localparam bit [23:0] ARMAX = 24'h00_8000;
+    localparam int BURST = 200;
+    localparam bit [13:0] BURST_LEN = 14'd9000;
+    localparam bit [13:0] LAST_LEN = 14'd64;
+    localparam longint unsigned ALLOTMENT = (64'd256 * 64'(ARMAX)) >> 11;
+
+    stim_flow_pool stim;
+    bit [13:0]     flow;
+
+    function new();
+      super.new("scrub_cfg_starve");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 1_400_000;
+    endfunction
+
+    task wait_flow_verdicts(int n);
+      while (stim.verdicts < n) tick();
+    endtask
+
+    task look_up(output bit [31:0] status, output bit [31:0] ct, output bit [31:0] cprev);
+      command(TB_OP_LOOKUP, stim.sig, C, 0, 0, 0, status);
+      read_reg(TB_CMD_RES_CT, ct);
+      read_reg(TB_CMD_RES_CPREV, cprev);
+    endtask
+
+    // 4 completing in the boundary cycle at the end of window w, 5 three cycles later
+    task attack(longint unsigned w);
+      longint unsigned b;
+      int              id_low;
+      int              id_high;
+      bit              err_low;
+      bit              err_high;
+      bit       [31:0] data;
+      wait_window(w);
+      b = env.next_boundary();
+      id_low = post_write_at(b, TB_SCRUB_CFG, 4);
+      id_high = post_write_at(b + 3, TB_SCRUB_CFG, 5);
+      apb_wait(id_low, err_low, data);
+      apb_wait(id_high, err_high, data);
+      check(!err_low && !err_high && env.apb_rsp[id_low].complete_cycle == b &&
+                env.apb_rsp[id_high].complete_cycle == b + 3, $sformatf(
+            "SCRUB_CFG writes around boundary %0d completed in %0d and %0d, pslverr %0b %0b", b,
+            env.apb_rsp[id_low].complete_cycle, env.apb_rsp[id_high].complete_cycle, err_low,
+            err_high));
+    endtask
+
+    virtual task body();
+      brc_afd_stim_pool        background;
+      bit               [31:0] status;
+      bit               [31:0] ct;
+      bit               [31:0] cprev;
+      longint unsigned         b16;
+      longint unsigned         full_from;
+      longint unsigned         t0;
+
+      if (TB_EPOCH_W != 6) begin
+        fail("scrub_cfg_starve needs a build with EPOCH_W = 6");
+        return;
+      end
+      background = new(seed);
+      background.add_random_flows(400, 8'hf7);
+      background.load = 20;
+      stim = new(background, env.rng.next64(), C);
+      set_stim(stim);
+
+      wait_t0();
+      write_expect(TB_SCRUB_CFG, 4);
+      write_expect(cls_reg(int'(C), TB_CLS_ARMAX), 32'(ARMAX));
+      start(14);
+      command(TB_OP_INSTALL, stim.sig, C, 0, 1, 0, status);
+      check(!status[2] && !status[3], $sformatf("install of P: status 0x%08h", status));
+      flow = status[29:16];
+
+      // the pass of epoch 16 at light load
+      wait_window(15);
+      b16 = env.next_boundary();
+      poll_status(b16 - 40 + phase(), 4, 30, b16 + WINDOW / 2);
+      check(!first_seen(4) && rise >= 0 && fall >= 0, $sformatf(
+            "pass of epoch 16: SCRUB_ACTIVE rose in %0d and fell in %0d", rise, fall));
+
+      // P sends its burst in the rest of window 16, counted from zero
+      stim.send(BURST, BURST_LEN);
+      wait_flow_verdicts(BURST);
+      look_up(status, ct, cprev);
+      check(!status[2] && status[3] && status[29:16] == flow && ct == BURST * BURST_LEN &&
+                cprev == 0, $sformatf(
+            "look up of P after its burst: status 0x%08h ct %0d cprev %0d, expected flow %0h ct %0d cprev 0",
+            status, ct, cprev, flow, BURST * BURST_LEN));
+      write_expect(TB_SCRUB_CFG, 5);
+      check(window_index() == 16, $sformatf("burst of P ended in window %0d, not 16", window_index()));
+      background.load = 100;
+      full_from = env.tcycle;
+
+      // the pass of epoch 32 takes P = 5 and is late from epoch 40
+      attack(47);
+      t0 = env.boundaries[39] + 1;
+      check(forced_in(full_from, t0 + 3) == 0 && forced_in(t0 + 4, t0 + 4) == 1, $sformatf(
+            "pass of epoch 32: %0d forced slots from %0d to %0d, forced in %0d: %0d", forced_in(
+            full_from, t0 + 3), full_from, t0 + 3, t0 + 4, forced_in(t0 + 4, t0 + 4)));
+      attack(79);
+
+      // 64 windows after its burst P sends again and is rolled over from a record two or more
+      // windows old
+      wait_window(80);
+      wait_cycles(100);
+      read_expect(TB_AR_STATUS + 12'(4 * C), 32'(ARMAX));
+      stim.send(1, LAST_LEN);
+      wait_flow_verdicts(BURST + 1);
+      check(stim.last_admit && !stim.last_shared && stim.last_flow == flow && stim.last_len == LAST_LEN,
+            $sformatf("last descriptor of P, %0d bytes against %0d: admit %0b shared %0b flow %0h",
+                      LAST_LEN, ALLOTMENT, stim.last_admit, stim.last_shared, stim.last_flow));
+      look_up(status, ct, cprev);
+      check(!status[2] && status[3] && status[29:16] == flow && ct == 32'(LAST_LEN) && cprev == 0,
+            $sformatf("look up of P in window 80: status 0x%08h ct %0d cprev %0d, expected ct %0d cprev 0",
+                      status, ct, cprev, LAST_LEN));
+      check(window_index() == 80, $sformatf("last descriptor of P ended in window %0d, not 80",
+                                            window_index()));
+    endtask
+  endclass
+
   function automatic brc_afd_test create_test(string name);
     test_flush_end  t_end;
     test_flush_init t_init;
     test_scrub_poll t_scrub;
     test_scrub_replace t_replace;
     test_scrub_cfg     t_cfg;
+    test_scrub_cfg_starve t_starve;
     case (name)
       "flush_end_idle": begin
         t_end = new(name, 0);
@@ -550,6 +719,10 @@ package brc_afd_sweep_tests_pkg;
       "scrub_cfg_write": begin
         t_cfg = new();
         return t_cfg;
+      end
+      "scrub_cfg_starve": begin
+        t_starve = new();
+        return t_starve;
       end
       default: return null;
     endcase
