@@ -81,7 +81,9 @@ from the specification: the last visit of a flush sweep with idle slots and
 under a descriptor in every cycle, with commands taking forced slots ahead of
 a visit, a flush sweep ended by an init sweep, a scrub pass paused by a flush
 sweep, and a late scrub pass forcing every fourth cycle, with a flush sweep
-that gives way to it in those cycles.
+that gives way to it in those cycles. That pass keeps its period of 4 when
+``SCRUB_CFG`` = 5 is written during it, so it turns late at epoch 36, and no
+pass follows at epochs 40 and 44.
 
 Its fair-share cases follow AR cycle by cycle through the visit order, a
 depth that is above ``QMAX`` in one cycle only, a commit whose cycle is also
@@ -198,7 +200,7 @@ Running the tests
 runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt``,
 ``dv/tests/cov_tests.txt``, ``dv/tests/table_tests.txt`` and
 ``dv/tests/reconfig_tests.txt``. Each line names a test, the epoch width of the
-build and a seed, optionally followed by plusargs. The five lists hold 82, 26,
+build and a seed, optionally followed by plusargs. The five lists hold 83, 26,
 9, 8 and 7 runs. ``make test-unit`` also runs
 ``scripts/lfsr_check.py`` (see `LFSR and fair-share tests`_). Every run starts
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
@@ -356,19 +358,42 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
        after its deadline
    * - ``scrub_replace``
      - a late pass under full load held to a few visits by ``AGE_LIMIT``
-       writes that restart the init sweep back to back, until the pass of
-       epoch 32 replaces it
-     - ``SCRUB_ACTIVE`` high across the replacement; the new pass ends after
-       its own deadline
+       writes that restart the init sweep back to back, with ``SCRUB_CFG``
+       = 6 written in it, until the pass of epoch 32 replaces it; then 60%
+       load from epoch 38
+     - ``SCRUB_ACTIVE`` high across the replacement, which comes from the
+       period of 4 of the running pass; no forced slot after the last init
+       sweep, because the new pass takes the period of 6 and is not late
+       before epoch 48, and the pass ends once idle slots fall to it
    * - ``scrub_cfg_write``
      - ``STATUS`` read back to back under full load while ``SCRUB_CFG`` is
-       written during the pass of epoch 16: 5 in epoch 18, 4 in epoch 26 and
-       6 while the pass is late; then 11 in epoch 34 during the pass of
-       epoch 32, and 60% load from epoch 42
-     - no forced slot before the write of 4, a forced slot 4 and 8 cycles
-       after it and about one in four cycles after the write of 6, the late
-       pass over within 49,248 cycles of the write of 4; no forced slot in
-       the pass of epoch 32, which ends once idle slots fall to it
+       written: 5 in epoch 18 during the pass of epoch 16, 6 while that pass
+       is late, 5 after it has ended, 4 in epoch 34 during the pass of
+       epoch 32, and 60% load once that pass has ended
+     - the pass of epoch 16 keeps its period of 4, with no forced slot before
+       t0+4 and forced slots in t0+4 and t0+8 for t0 the first cycle of
+       epoch 20, about one in four cycles forced after the write of 6 and the
+       pass over within 49,248 cycles of t0; the pass of epoch 32 started
+       with a period of 5 and keeps it, late from epoch 40 in the same way
+       and over within the same bound; a pass starts at epoch 48 from the
+       value 4 and ends without a forced slot
+   * - ``scrub_cfg_starve``
+     - ``EPOCH_W`` = 6, T_w = 2^14, ``CLS_ARMAX`` of class 3 = 0x8000 (an
+       allotment of 4,096 bytes per window at weight 1) and ``SCRUB_CFG`` =
+       4; a flow P of class 3 installed pinned with profile 0 sends 200
+       descriptors of 9,000 bytes in window 16 after the last visit of the
+       pass of epoch 16; then ``SCRUB_CFG`` = 5, a descriptor of other
+       classes in every cycle, ``vrd_ready`` high, and in the boundary
+       cycles into windows 48 and 80 (epochs 48 and 16) a ``SCRUB_CFG``
+       write of 4 that completes in the boundary cycle and one of 5 three
+       cycles later; in window 80, 64 windows after its burst, P sends 64
+       bytes and is looked up
+     - P's look up in window 16 reports ct = 1,800,000 and cprev = 0; the
+       pass of epoch 32 is late from epoch 40 (no forced slot before t0+4,
+       one in t0+4); AR of class 3 is 0x8000 in window 80; P's last
+       descriptor is admitted in its own way, and its look up reports
+       ct = 64 and cprev = 0, a rollover from a record two or more windows
+       old
    * - ``exp_sixteen``, ``exp_unresponsive``, ``exp_weighted``,
        ``exp_weighted_line``, ``exp_commit``, ``exp_weighted_aimd``,
        ``exp_weighted_aimd_commit``, ``exp_weighted_halving``
