@@ -13,6 +13,9 @@ package brc_afd_sweep_tests_pkg;
   // the scoreboard checks every access, so these tests check only that their accesses straddled
   // the event they aim at
   virtual class sweep_test extends brc_afd_test;
+    localparam longint unsigned WINDOW = 64'd1 << 14;
+    localparam longint unsigned LATE_BOUND = 12 * 4104;
+
     brc_afd_stim_pool pool;
 
     // accesses of the last poll or write run, with the cycle each was carried out in
@@ -129,6 +132,12 @@ package brc_afd_sweep_tests_pkg;
     function bit all_seen(int b);
       foreach (seen[i]) if (!seen[i].data[b]) return 0;
       return seen.size() != 0;
+    endfunction
+
+    // no forced slot from the start of a pass to t0+3, and forced slots in t0+4 and t0+8
+    function bit late_from(longint unsigned start, longint unsigned t0);
+      return forced_in(start, t0 + 3) == 0 && forced_in(t0 + 4, t0 + 4) == 1 &&
+          forced_in(t0 + 8, t0 + 8) == 1;
     endfunction
 
     // cycle of the first read of the last run that saw bit b low after high, or -1
@@ -359,22 +368,21 @@ package brc_afd_sweep_tests_pkg;
   endclass
 
   // a late pass under full load held to a few visits by init sweeps restarted back to back, so
-  // that it still runs when the pass of epoch 32 replaces it; SCRUB_CFG = 6 is written while it
-  // runs, so the replacement comes from the period of the running pass and takes the new period
+  // that it still runs when the pass of epoch 32 replaces it; SCRUB_CFG = 5 is written while it
+  // runs and becomes the period of the new pass
   class test_scrub_replace extends sweep_test;
-    localparam longint unsigned WINDOW = 64'd1 << 14;
-
     function new();
       super.new("scrub_replace");
     endfunction
 
     virtual function longint unsigned budget();
-      return 800_000;
+      return 850_000;
     endfunction
 
     virtual task body();
       longint unsigned next_pass;
       longint unsigned quiet_from;
+      longint unsigned t0;
       int              restarts;
       int              around;
       bit              all_high;
@@ -390,7 +398,7 @@ package brc_afd_sweep_tests_pkg;
       // request, which make no init visit, are left to it
       wait_window(20);
       wait_cycles(200);
-      write_expect(TB_SCRUB_CFG, 6);
+      write_expect(TB_SCRUB_CFG, 5);
       restarts = 0;
       around = 0;
       all_high = 1;
@@ -404,23 +412,20 @@ package brc_afd_sweep_tests_pkg;
           if (!seen[i].data[4] || !seen[i].data[0]) all_high = 0;
         end
       end
-      check(restarts >= 40 && around >= 15 && all_high, $sformatf(
+      check(restarts >= 90 && around >= 15 && all_high, $sformatf(
             "%0d restarts, %0d reads around %0d, SCRUB_ACTIVE and INIT_BUSY high in all: %0b",
             restarts, around, next_pass, all_high));
 
-      // the new pass has P = 6, so it is not late at epoch 36 and forces no slot before epoch 48
+      // the new pass has P = 5, so it is late from epoch 40, not 36, and ends within its bound
       quiet_from = env.init_to + 1;
-      poll_span(env.tcycle + 2, next_pass + 1 + 6 * WINDOW);
-      check(all_seen(4) && forced_in(quiet_from, env.tcycle) == 0, $sformatf(
-            "pass of epoch 32 after SCRUB_CFG = 6: SCRUB_ACTIVE high throughout %0b, %0d forced slots by epoch 38",
-            all_seen(4), forced_in(quiet_from, env.tcycle)));
-
-      // idle slots let it finish
-      pool.load = 60;
-      poll_status(env.tcycle + 2, 4, 300, env.tcycle + 30_000);
-      check(fall >= 0 && forced_in(quiet_from, env.tcycle) == 0, $sformatf(
-            "pass of epoch 32 at 60%% load: SCRUB_ACTIVE fell in %0d, %0d forced slots", fall,
-            forced_in(quiet_from, env.tcycle)));
+      t0 = next_pass + 1 + 8 * WINDOW;
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(quiet_from, t0), $sformatf(
+            "pass of epoch 32: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            all_seen(4), quiet_from, t0 + 8, forced_in(quiet_from, t0 + 8), t0 + 1));
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
+            "replacing pass late from %0d: SCRUB_ACTIVE fell in %0d", t0 + 1, fall));
     endtask
   endclass
 
@@ -429,21 +434,12 @@ package brc_afd_sweep_tests_pkg;
   // starts the pass of epoch 32 with P = 5, and lowered to 4 in that pass, which starts the pass of
   // epoch 48; every pass keeps the period it started with
   class test_scrub_cfg extends sweep_test;
-    localparam longint unsigned WINDOW = 64'd1 << 14;
-    localparam longint unsigned LATE_BOUND = 12 * 4104;
-
     function new();
       super.new("scrub_cfg_write");
     endfunction
 
     virtual function longint unsigned budget();
       return 900_000;
-    endfunction
-
-    // no forced slot from the start of a pass to t0+3, and forced slots in t0+4 and t0+8
-    function bit late_from(longint unsigned start, longint unsigned t0);
-      return forced_in(start, t0 + 3) == 0 && forced_in(t0 + 4, t0 + 4) == 1 &&
-          forced_in(t0 + 8, t0 + 8) == 1;
     endfunction
 
     virtual task body();
@@ -556,7 +552,6 @@ package brc_afd_sweep_tests_pkg;
   // cycles later, under a descriptor in every cycle, while a pinned flow of class 3 stays silent
   // for a whole epoch horizon after a burst far above its allotment
   class test_scrub_cfg_starve extends sweep_test;
-    localparam longint unsigned WINDOW = 64'd1 << 14;
     localparam bit [2:0] C = 3'd3;
     localparam bit [23:0] ARMAX = 24'h00_8000;
     localparam int BURST = 200;
