@@ -13,6 +13,9 @@ package brc_afd_sweep_tests_pkg;
   // the scoreboard checks every access, so these tests check only that their accesses straddled
   // the event they aim at
   virtual class sweep_test extends brc_afd_test;
+    localparam longint unsigned WINDOW = 64'd1 << 14;
+    localparam longint unsigned LATE_BOUND = 12 * 4104;
+
     brc_afd_stim_pool pool;
 
     // accesses of the last poll or write run, with the cycle each was carried out in
@@ -124,6 +127,17 @@ package brc_afd_sweep_tests_pkg;
 
     function bit first_seen(int b);
       return seen.size() != 0 && seen[0].data[b];
+    endfunction
+
+    function bit all_seen(int b);
+      foreach (seen[i]) if (!seen[i].data[b]) return 0;
+      return seen.size() != 0;
+    endfunction
+
+    // no forced slot from the start of a pass to t0+3, and forced slots in t0+4 and t0+8
+    function bit late_from(longint unsigned start, longint unsigned t0);
+      return forced_in(start, t0 + 3) == 0 && forced_in(t0 + 4, t0 + 4) == 1 &&
+          forced_in(t0 + 8, t0 + 8) == 1;
     endfunction
 
     // cycle of the first read of the last run that saw bit b low after high, or -1
@@ -321,10 +335,10 @@ package brc_afd_sweep_tests_pkg;
       write_expect(TB_SCRUB_CFG, 4);
       start(14);
 
-      // a pass starts after the boundary into epoch 16 and has 8 windows before its deadline
+      // a pass starts after the boundary into epoch 16 and has 4 windows before its deadline
       wait_window(15);
       boundary = env.next_boundary();
-      limit = boundary + 9 * (64'd1 << 14) + 4 * TB_INIT_VISITS;
+      limit = boundary + 5 * (64'd1 << 14) + 4 * TB_INIT_VISITS;
       if (load == 60) begin
         poll_span(boundary - 40 + phase(), boundary + 1500);
         check(seen[$].data[4], "scrub pass not active 1,500 cycles after its boundary");
@@ -335,7 +349,7 @@ package brc_afd_sweep_tests_pkg;
         check(first_seen(4) && fall >= 0, $sformatf("pass after the flush: SCRUB_ACTIVE fell in %0d",
                                                     fall));
       end else if (load == 100) begin
-        late = boundary + 1 + 8 * (64'd1 << 14);
+        late = boundary + 1 + 4 * (64'd1 << 14);
         poll_span(boundary - 40 + phase(), late + 1000);
         check(!first_seen(4) && seen[$].data[4], "pass not seen to start, or over before its deadline");
         write_expect(TB_FLUSH, 32'd3);
@@ -354,19 +368,21 @@ package brc_afd_sweep_tests_pkg;
   endclass
 
   // a late pass under full load held to a few visits by init sweeps restarted back to back, so
-  // that it still runs when the pass of epoch 32 replaces it
+  // that it still runs when the pass of epoch 32 replaces it; SCRUB_CFG = 5 is written while it
+  // runs and becomes the period of the new pass
   class test_scrub_replace extends sweep_test;
     function new();
       super.new("scrub_replace");
     endfunction
 
     virtual function longint unsigned budget();
-      return 800_000;
+      return 850_000;
     endfunction
 
     virtual task body();
       longint unsigned next_pass;
-      longint unsigned limit;
+      longint unsigned quiet_from;
+      longint unsigned t0;
       int              restarts;
       int              around;
       bit              all_high;
@@ -376,12 +392,13 @@ package brc_afd_sweep_tests_pkg;
       write_expect(TB_SCRUB_CFG, 4);
       start(14);
       wait_window(1);
-      next_pass = env.boundaries[0] + 31 * (64'd1 << 14);
+      next_pass = env.boundaries[0] + 31 * WINDOW;
 
-      // the pass of epoch 16 is late from epoch 24 on; only the cycles after each restart
+      // the pass of epoch 16 is late from epoch 20 on; only the cycles after each restart
       // request, which make no init visit, are left to it
-      wait_window(24);
+      wait_window(20);
       wait_cycles(200);
+      write_expect(TB_SCRUB_CFG, 5);
       restarts = 0;
       around = 0;
       all_high = 1;
@@ -395,42 +412,41 @@ package brc_afd_sweep_tests_pkg;
           if (!seen[i].data[4] || !seen[i].data[0]) all_high = 0;
         end
       end
-      check(restarts >= 60 && around >= 15 && all_high, $sformatf(
+      check(restarts >= 90 && around >= 15 && all_high, $sformatf(
             "%0d restarts, %0d reads around %0d, SCRUB_ACTIVE and INIT_BUSY high in all: %0b",
             restarts, around, next_pass, all_high));
 
-      // the new pass is late from epoch 40 on
-      limit = next_pass + 9 * (64'd1 << 14) + 4 * TB_INIT_VISITS;
-      poll_status(env.tcycle + 2, 4, 300, limit);
-      check(first_seen(4) && fall > longint'(next_pass + 8 * (64'd1 << 14)), $sformatf(
-            "replacing pass ended in %0d, before its deadline", fall));
+      // the new pass has P = 5, so it is late from epoch 40, not 36, and ends within its bound
+      quiet_from = env.init_to + 1;
+      t0 = next_pass + 1 + 8 * WINDOW;
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(quiet_from, t0), $sformatf(
+            "pass of epoch 32: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            all_seen(4), quiet_from, t0 + 8, forced_in(quiet_from, t0 + 8), t0 + 1));
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
+            "replacing pass late from %0d: SCRUB_ACTIVE fell in %0d", t0 + 1, fall));
     endtask
   endclass
 
-  // SCRUB_CFG written while a pass runs under full load, with STATUS read back to back throughout:
-  // raised before the old setting would make the pass late, lowered so that it is late at once,
-  // raised again while it is late, and raised in the next pass so that that pass never turns late
+  // SCRUB_CFG written while passes run under full load, with STATUS read back to back: raised to 5
+  // before the pass of epoch 16 turns late and to 6 while it is late, 5 once it has ended, which
+  // starts the pass of epoch 32 with P = 5, and lowered to 4 in that pass, which starts the pass of
+  // epoch 48; every pass keeps the period it started with
   class test_scrub_cfg extends sweep_test;
-    localparam longint unsigned WINDOW = 64'd1 << 14;
-    localparam longint unsigned LATE_BOUND = 12 * 4104;
-
     function new();
       super.new("scrub_cfg_write");
     endfunction
 
     virtual function longint unsigned budget();
-      return 820_000;
-    endfunction
-
-    function bit all_seen(int b);
-      foreach (seen[i]) if (!seen[i].data[b]) return 0;
-      return seen.size() != 0;
+      return 900_000;
     endfunction
 
     virtual task body();
       longint unsigned b16;
       longint unsigned b32;
-      longint unsigned w_late;
+      longint unsigned b48;
+      longint unsigned t0;
       longint unsigned w_raise;
 
       make_pool(100);
@@ -444,48 +460,218 @@ package brc_afd_sweep_tests_pkg;
       poll_span(b16 - 40 + phase(), b16 + 2 * WINDOW);
       check(!first_seen(4) && seen[$].data[4], "pass of epoch 16 not seen to start");
 
-      // with p = 5 it would turn late only in epoch 32, where the next pass replaces it
+      // raised to 5 in epoch 18, the pass keeps P = 4 and is late from epoch 20
       write_expect(TB_SCRUB_CFG, 5);
-      poll_span(env.tcycle + 2, b16 + 1 + 10 * WINDOW);
-      check(all_seen(4) && forced_in(b16, env.tcycle) == 0, $sformatf(
-            "p raised to 5 in epoch 18: SCRUB_ACTIVE high throughout %0b, %0d forced slots by epoch 26",
-            all_seen(4), forced_in(b16, env.tcycle)));
-
-      // p = 4 in epoch 26 makes the pass late from the cycle after the write
-      write_expect(TB_SCRUB_CFG, 4);
-      w_late = env.tcycle;
-      poll_span(env.tcycle + 2, w_late + 2000);
-      check(forced_in(w_late, w_late + 3) == 0 && forced_in(w_late + 4, w_late + 4) == 1 &&
-                forced_in(w_late + 8, w_late + 8) == 1, $sformatf(
-            "p lowered to 4 in %0d: forced slots in the next 9 cycles %0d", w_late, forced_in(w_late, w_late + 8)));
+      t0 = b16 + 1 + 4 * WINDOW;
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(b16, t0), $sformatf(
+            "SCRUB_CFG = 5 in epoch 18: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            all_seen(4), b16, t0 + 8, forced_in(b16, t0 + 8), t0 + 1));
 
       // raised to 6 while late: the pass stays late and ends within its bound
       write_expect(TB_SCRUB_CFG, 6);
       w_raise = env.tcycle;
-      poll_status(env.tcycle + 2, 4, 300, w_late + LATE_BOUND + 2000);
-      check(fall >= 0 && fall <= longint'(w_late + LATE_BOUND + 8) &&
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8) &&
                 forced_in(w_raise + 1, w_raise + 400) >= 90, $sformatf(
-            "late pass after p raised to 6: SCRUB_ACTIVE fell in %0d, late from %0d, %0d forced slots after the raise",
-            fall, w_late + 1, forced_in(w_raise + 1, w_raise + 400)));
+            "late pass after SCRUB_CFG = 6: SCRUB_ACTIVE fell in %0d, late from %0d, %0d forced slots after the write",
+            fall, t0 + 1, forced_in(w_raise + 1, w_raise + 400)));
 
-      // p = 4 again for the pass of epoch 32, then 11 in epoch 34: never late
-      write_expect(TB_SCRUB_CFG, 4);
+      // 5 with no pass running starts the pass of epoch 32 with P = 5
+      write_expect(TB_SCRUB_CFG, 5);
       wait_window(31);
       b32 = env.next_boundary();
       poll_span(b32 - 40 + phase(), b32 + 2 * WINDOW);
       check(!first_seen(4) && seen[$].data[4], "pass of epoch 32 not seen to start");
-      write_expect(TB_SCRUB_CFG, TB_SCRUB_MAX);
-      poll_span(env.tcycle + 2, b32 + 1 + 10 * WINDOW);
-      check(all_seen(4) && forced_in(b32, env.tcycle) == 0, $sformatf(
-            "p raised to %0d in epoch 34: SCRUB_ACTIVE high throughout %0b, %0d forced slots by epoch 42",
-            TB_SCRUB_MAX, all_seen(4), forced_in(b32, env.tcycle)));
 
-      // idle slots let it finish
+      // lowered to 4 in epoch 34, the pass keeps P = 5 and is late from epoch 40, not 36
+      write_expect(TB_SCRUB_CFG, 4);
+      t0 = b32 + 1 + 8 * WINDOW;
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(b32, t0), $sformatf(
+            "SCRUB_CFG = 4 in epoch 34: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            all_seen(4), b32, t0 + 8, forced_in(b32, t0 + 8), t0 + 1));
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
+            "late pass of epoch 32: SCRUB_ACTIVE fell in %0d, late from %0d", fall, t0 + 1));
+
+      // with no pass running, SCRUB_CFG = 4 starts a pass at epoch 48
       pool.load = 60;
+      wait_window(47);
+      b48 = env.next_boundary();
+      poll_span(b48 - 40 + phase(), b48 + 3000);
+      check(!first_seen(4) && seen[$].data[4], "pass of epoch 48 not seen to start");
       poll_status(env.tcycle + 2, 4, 300, env.tcycle + 30_000);
-      check(fall >= 0 && forced_in(b32, env.tcycle) == 0, $sformatf(
-            "pass of epoch 32 at 60%% load: SCRUB_ACTIVE fell in %0d, %0d forced slots", fall,
-            forced_in(b32, env.tcycle)));
+      check(fall >= 0 && forced_in(b48, env.tcycle) == 0, $sformatf(
+            "pass of epoch 48 at 60%% load: SCRUB_ACTIVE fell in %0d, %0d forced slots", fall,
+            forced_in(b48, env.tcycle)));
+    endtask
+  endclass
+
+  // one flow queued ahead of the pool, and the verdicts of that flow
+  class stim_flow_pool extends brc_afd_stim;
+    brc_afd_stim_list        flow;
+    brc_afd_stim_pool        pool;
+    bit               [63:0] sig;
+    bit               [ 2:0] cls;
+    int                      verdicts;
+    bit                      last_admit;
+    bit                      last_shared;
+    bit               [13:0] last_flow;
+    bit               [13:0] last_len;
+
+    function new(brc_afd_stim_pool background, bit [63:0] flow_sig, bit [2:0] flow_cls);
+      flow = new();
+      pool = background;
+      sig  = flow_sig;
+      cls  = flow_cls;
+    endfunction
+
+    function void send(int n, bit [13:0] len);
+      for (int i = 0; i < n; i++) flow.add(sig, cls, len);
+    endfunction
+
+    virtual function bit next(longint unsigned cycle, output bit [63:0] sig_out,
+                              output bit [2:0] cls_out, output bit [13:0] len);
+      if (!flow.empty()) return flow.next(cycle, sig_out, cls_out, len);
+      return pool.next(cycle, sig_out, cls_out, len);
+    endfunction
+
+    virtual function void on_verdict(longint unsigned cycle, bit [63:0] sig_in, bit [2:0] cls_in,
+                                     bit [13:0] len, bit admit, bit shared, bit [13:0] flow_in);
+      if (sig_in != sig || cls_in != cls) return;
+      verdicts++;
+      last_admit  = admit;
+      last_shared = shared;
+      last_flow   = flow_in;
+      last_len    = len;
+    endfunction
+  endclass
+
+  // SCRUB_CFG written to 4 in the boundary cycle into every odd multiple of 16 and to 5 three
+  // cycles later, under a descriptor in every cycle, while a pinned flow of class 3 stays silent
+  // for a whole epoch horizon after a burst far above its allotment
+  class test_scrub_cfg_starve extends sweep_test;
+    localparam bit [2:0] C = 3'd3;
+    localparam bit [23:0] ARMAX = 24'h00_8000;
+    localparam int BURST = 200;
+    localparam bit [13:0] BURST_LEN = 14'd9000;
+    localparam bit [13:0] LAST_LEN = 14'd64;
+    localparam longint unsigned ALLOTMENT = (64'd256 * 64'(ARMAX)) >> 11;
+
+    stim_flow_pool stim;
+    bit [13:0]     flow;
+
+    function new();
+      super.new("scrub_cfg_starve");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 1_400_000;
+    endfunction
+
+    task wait_flow_verdicts(int n);
+      while (stim.verdicts < n) tick();
+    endtask
+
+    task look_up(output bit [31:0] status, output bit [31:0] ct, output bit [31:0] cprev);
+      command(TB_OP_LOOKUP, stim.sig, C, 0, 0, 0, status);
+      read_reg(TB_CMD_RES_CT, ct);
+      read_reg(TB_CMD_RES_CPREV, cprev);
+    endtask
+
+    // 4 completing in the boundary cycle at the end of window w, 5 three cycles later
+    task attack(longint unsigned w);
+      longint unsigned b;
+      int              id_low;
+      int              id_high;
+      bit              err_low;
+      bit              err_high;
+      bit       [31:0] data;
+      wait_window(w);
+      b = env.next_boundary();
+      id_low = post_write_at(b, TB_SCRUB_CFG, 4);
+      id_high = post_write_at(b + 3, TB_SCRUB_CFG, 5);
+      apb_wait(id_low, err_low, data);
+      apb_wait(id_high, err_high, data);
+      check(!err_low && !err_high && env.apb_rsp[id_low].complete_cycle == b &&
+                env.apb_rsp[id_high].complete_cycle == b + 3, $sformatf(
+            "SCRUB_CFG writes around boundary %0d completed in %0d and %0d, pslverr %0b %0b", b,
+            env.apb_rsp[id_low].complete_cycle, env.apb_rsp[id_high].complete_cycle, err_low,
+            err_high));
+    endtask
+
+    virtual task body();
+      brc_afd_stim_pool        background;
+      bit               [31:0] status;
+      bit               [31:0] ct;
+      bit               [31:0] cprev;
+      longint unsigned         b16;
+      longint unsigned         full_from;
+      longint unsigned         t0;
+
+      if (TB_EPOCH_W != 6) begin
+        fail("scrub_cfg_starve needs a build with EPOCH_W = 6");
+        return;
+      end
+      background = new(seed);
+      background.add_random_flows(400, 8'hf7);
+      background.load = 20;
+      stim = new(background, env.rng.next64(), C);
+      set_stim(stim);
+
+      wait_t0();
+      write_expect(TB_SCRUB_CFG, 4);
+      write_expect(cls_reg(int'(C), TB_CLS_ARMAX), 32'(ARMAX));
+      start(14);
+      command(TB_OP_INSTALL, stim.sig, C, 0, 1, 0, status);
+      check(!status[2] && !status[3], $sformatf("install of P: status 0x%08h", status));
+      flow = status[29:16];
+
+      // the pass of epoch 16 at light load
+      wait_window(15);
+      b16 = env.next_boundary();
+      poll_status(b16 - 40 + phase(), 4, 30, b16 + WINDOW / 2);
+      check(!first_seen(4) && rise >= 0 && fall >= 0, $sformatf(
+            "pass of epoch 16: SCRUB_ACTIVE rose in %0d and fell in %0d", rise, fall));
+
+      // P sends its burst in the rest of window 16, counted from zero
+      stim.send(BURST, BURST_LEN);
+      wait_flow_verdicts(BURST);
+      look_up(status, ct, cprev);
+      check(!status[2] && status[3] && status[29:16] == flow && ct == BURST * BURST_LEN &&
+                cprev == 0, $sformatf(
+            "look up of P after its burst: status 0x%08h ct %0d cprev %0d, expected flow %0h ct %0d cprev 0",
+            status, ct, cprev, flow, BURST * BURST_LEN));
+      write_expect(TB_SCRUB_CFG, 5);
+      check(window_index() == 16, $sformatf("burst of P ended in window %0d, not 16", window_index()));
+      background.load = 100;
+      full_from = env.tcycle;
+
+      // the pass of epoch 32 takes P = 5 and is late from epoch 40
+      attack(47);
+      t0 = env.boundaries[39] + 1;
+      check(forced_in(full_from, t0 + 3) == 0 && forced_in(t0 + 4, t0 + 4) == 1, $sformatf(
+            "pass of epoch 32: %0d forced slots from %0d to %0d, forced in %0d: %0d", forced_in(
+            full_from, t0 + 3), full_from, t0 + 3, t0 + 4, forced_in(t0 + 4, t0 + 4)));
+      attack(79);
+
+      // 64 windows after its burst P sends again and is rolled over from a record two or more
+      // windows old
+      wait_window(80);
+      wait_cycles(100);
+      read_expect(TB_AR_STATUS + 12'(4 * C), 32'(ARMAX));
+      stim.send(1, LAST_LEN);
+      wait_flow_verdicts(BURST + 1);
+      check(stim.last_admit && !stim.last_shared && stim.last_flow == flow && stim.last_len == LAST_LEN,
+            $sformatf("last descriptor of P, %0d bytes against %0d: admit %0b shared %0b flow %0h",
+                      LAST_LEN, ALLOTMENT, stim.last_admit, stim.last_shared, stim.last_flow));
+      look_up(status, ct, cprev);
+      check(!status[2] && status[3] && status[29:16] == flow && ct == 32'(LAST_LEN) && cprev == 0,
+            $sformatf("look up of P in window 80: status 0x%08h ct %0d cprev %0d, expected ct %0d cprev 0",
+                      status, ct, cprev, LAST_LEN));
+      check(window_index() == 80, $sformatf("last descriptor of P ended in window %0d, not 80",
+                                            window_index()));
     endtask
   endclass
 
@@ -495,6 +681,7 @@ package brc_afd_sweep_tests_pkg;
     test_scrub_poll t_scrub;
     test_scrub_replace t_replace;
     test_scrub_cfg     t_cfg;
+    test_scrub_cfg_starve t_starve;
     case (name)
       "flush_end_idle": begin
         t_end = new(name, 0);
@@ -527,6 +714,10 @@ package brc_afd_sweep_tests_pkg;
       "scrub_cfg_write": begin
         t_cfg = new();
         return t_cfg;
+      end
+      "scrub_cfg_starve": begin
+        t_starve = new();
+        return t_starve;
       end
       default: return null;
     endcase
