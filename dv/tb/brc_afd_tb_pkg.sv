@@ -455,6 +455,17 @@ package brc_afd_tb_pkg;
     APB_ACCESS
   } apb_state_e;
 
+  // why desc_ready was low under an offer that was then withdrawn or changed
+  typedef enum {
+    OFFER_RESET,
+    OFFER_INIT,
+    OFFER_CREDIT,
+    OFFER_FORCED,
+    OFFER_HELD
+  } offer_case_e;
+
+  localparam int OFFER_CASES = 5;
+
   // per-cycle and per-verdict hook for traces; it must not change the stimulus
   virtual class brc_afd_observer;
     virtual function void on_cycle(longint unsigned cycle);
@@ -507,6 +518,20 @@ package brc_afd_tb_pkg;
     bit                          desc_pending;
     bit                          desc_offer_on         = 1;
 
+    // offers withdrawn or changed before acceptance, in percent of the cycles with an offer
+    int unsigned                 offer_withdraw;
+    int unsigned                 offer_change;
+    bit                          desc_withheld;
+    bit                   [63:0] offer_sig;
+    bit                   [ 2:0] offer_cls;
+    bit                   [13:0] offer_len;
+    brc_afd_rng                  offer_rng;
+
+    // offer of the last cycle that was not taken
+    bit                          offer_open;
+    bit                   [80:0] offer_seen;
+    offer_case_e                 offer_case;
+
     // apb host
     apb_req_t                    apb_q            [$];
     apb_req_t                    apb_cur;
@@ -548,6 +573,7 @@ package brc_afd_tb_pkg;
     longint unsigned             lat_min               = '1;
     longint unsigned             lat_max;
     longint unsigned             forced_cycles    [$];
+    longint unsigned             n_offer_gone     [OFFER_CASES];
 
     function new(int unsigned epoch_w, longint unsigned seed);
       brc_afd_stim_idle idle;
@@ -555,6 +581,7 @@ package brc_afd_tb_pkg;
       queue = new();
       sink = new(seed * 3 + 1);
       rng = new(seed * 5 + 2);
+      offer_rng = new(seed * 7 + 3);
       idle = new();
       stim = idle;
       drv.rst_n = 0;
@@ -835,6 +862,14 @@ package brc_afd_tb_pkg;
       rst_history  = {rst_history[1:0], p.rst_n};
       out_of_reset = &rst_history;
 
+      // offers that went away untaken, from the ports alone
+      if (offer_open && (!p.desc_valid || {p.desc_sig, p.desc_class, p.desc_len} != offer_seen))
+        n_offer_gone[offer_case]++;
+      if (desc_withheld && p.desc_ready && !p.desc_valid) n_offer_gone[OFFER_HELD]++;
+      offer_open = p.desc_valid && !p.desc_ready;
+      offer_seen = {p.desc_sig, p.desc_class, p.desc_len};
+      offer_case = OFFER_RESET;
+
       if (!out_of_reset) begin
         enter_reset();
         if (cyc != 0 && (p.desc_ready || p.vrd_valid || p.apb_pready || p.apb_pslverr))
@@ -876,6 +911,9 @@ package brc_afd_tb_pkg;
         // credits and forced slots
         if (credits_prev >= TB_CREDITS && p.desc_ready)
           error($sformatf("desc_ready high with %0d credits in use", credits_prev));
+        if (in_init(tcycle)) offer_case = OFFER_INIT;
+        else if (credits_prev >= TB_CREDITS) offer_case = OFFER_CREDIT;
+        else offer_case = OFFER_FORCED;
         if (p.desc_valid && !in_init(tcycle)) begin
           if (credits_prev >= TB_CREDITS) begin
             n_credit_stall++;
@@ -924,20 +962,27 @@ package brc_afd_tb_pkg;
       end
 
       // descriptor
-      if (!p.desc_valid || (p.desc_ready && !in_reset)) desc_pending = 0;
+      if ((!p.desc_valid && !desc_withheld) || (p.desc_valid && p.desc_ready && !in_reset))
+        desc_pending = 0;
       if (!desc_pending && desc_offer_on) begin
         bit [63:0] sig;
         bit [ 2:0] cls;
         bit [13:0] len;
         if (stim.next(in_reset ? 0 : tcycle + 1, sig, cls, len)) begin
-          desc_pending   = 1;
-          drv.desc_sig   = sig;
-          drv.desc_class = cls;
-          drv.desc_len   = len;
+          desc_pending = 1;
+          offer_sig = sig;
+          offer_cls = cls;
+          offer_len = len;
         end
       end
-      drv.desc_valid = desc_pending;
-      if (!desc_pending) begin
+      desc_withheld = 0;
+      if (desc_pending && (offer_withdraw != 0 || offer_change != 0)) churn_offer();
+      drv.desc_valid = desc_pending && !desc_withheld;
+      if (drv.desc_valid) begin
+        drv.desc_sig   = offer_sig;
+        drv.desc_class = offer_cls;
+        drv.desc_len   = offer_len;
+      end else begin
         drv.desc_sig   = rng.next64();
         drv.desc_class = 3'(rng.below(8));
         drv.desc_len   = 14'(rng.below(16384));
@@ -980,6 +1025,28 @@ package brc_afd_tb_pkg;
       // queue depth
       for (int c = 0; c < 8; c++)
       drv.q_depth[24*c+:24] = q_force[c] ? q_force_value[c] : queue.depth_of(c);
+    endfunction
+
+    // the offer held back for a cycle, or replaced by the next one of the stimulus or by random
+    // fields; a replaced offer is gone, as nothing was accepted
+    function void churn_offer();
+      int unsigned pick;
+      bit   [63:0] sig;
+      bit   [ 2:0] cls;
+      bit   [13:0] len;
+      pick = offer_rng.below(100);
+      if (pick < offer_withdraw) begin
+        desc_withheld = 1;
+      end else if (pick < offer_withdraw + offer_change) begin
+        if (offer_rng.chance(25) || !stim.next(in_reset ? 0 : tcycle + 1, sig, cls, len)) begin
+          sig = offer_rng.next64();
+          cls = 3'(offer_rng.below(8));
+          len = 14'(offer_rng.below(16384));
+        end
+        offer_sig = sig;
+        offer_cls = cls;
+        offer_len = len;
+      end
     endfunction
 
     function void summary();
