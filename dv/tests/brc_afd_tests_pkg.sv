@@ -1389,6 +1389,122 @@ package brc_afd_tests_pkg;
     endtask
   endclass
 
+  // acceptances and verdict transfers counted from the ports
+  class port_count extends brc_afd_observer;
+    brc_afd_env      env;
+    longint unsigned accepted;
+    longint unsigned transfers;
+
+    function new(brc_afd_env test_env);
+      env = test_env;
+    endfunction
+
+    virtual function void on_cycle(longint unsigned cycle);
+      if (env.ports.desc_valid && env.ports.desc_ready) accepted++;
+      if (env.ports.vrd_valid && env.ports.vrd_ready) transfers++;
+    endfunction
+  endclass
+
+  // offers withdrawn and changed before acceptance in reset, in init sweeps, at the credit
+  // limit, in forced slots and while desc_ready is high
+  class test_desc_offer_change extends brc_afd_test;
+    localparam longint unsigned MIN_GONE = 8;
+
+    function new();
+      super.new("desc_offer_change");
+    endfunction
+
+    virtual function longint unsigned budget();
+      return 80_000;
+    endfunction
+
+    function void churn(int unsigned withdraw, int unsigned change);
+      env.offer_withdraw = withdraw;
+      env.offer_change   = change;
+    endfunction
+
+    // every verdict delivered and no offer left, so that a reset discards nothing
+    task settle();
+      churn(0, 0);
+      env.desc_offer_on = 0;
+      env.sink.mode = RDY_ALWAYS;
+      while (env.acc_q.size() != 0 || env.desc_pending) tick();
+      wait_cycles(4);
+    endtask
+
+    virtual task body();
+      brc_afd_stim_pool        pool;
+      port_count               count;
+      bit               [31:0] status;
+      pool = random_pool(400);
+      pool.len_min = 0;
+      count = new(env);
+      env.observer = count;
+
+      // power-on reset and init sweep
+      churn(30, 40);
+      start(14);
+
+      // full load, offers held back or replaced
+      churn(20, 20);
+      wait_cycles(3000);
+
+      // credit limit, the payload changed in every cycle and then at random
+      env.sink.mode = RDY_NEVER;
+      churn(0, 100);
+      wait_cycles(200);
+      check(longint'(env.acc_q.size()) == TB_CREDITS, "outstanding verdicts not at the credit limit");
+      churn(30, 40);
+      wait_cycles(200);
+      check(longint'(env.acc_q.size()) == TB_CREDITS, "outstanding verdicts not at the credit limit");
+      env.sink.set_burst(1, 20, 1, 40);
+      wait_cycles(4000);
+      env.sink.mode = RDY_ALWAYS;
+
+      // Offers are never withdrawn here, because an idle cycle would take the command and no
+      // slot would be forced.
+      churn(0, 60);
+      for (int n = 0; n < 40 && env.n_offer_gone[OFFER_FORCED] < MIN_GONE; n++) begin
+        command_args(pool.sigs[n], pool.classes[n], 4'(n % 16));
+        write_expect(TB_CMD_CTRL, {29'b0, (n % 2 == 0) ? TB_OP_INSTALL : TB_OP_LOOKUP});
+        wait_command(status);
+        wait_cycles(64);
+      end
+
+      // init sweep of a key write, the payload changed in every cycle
+      churn(0, 100);
+      write_expect(TB_HASH_KEY_LO, 32'h0bad_cafe);
+      wait_cycles(TB_INIT_DELAY + TB_INIT_VISITS + 20);
+
+      // reset with nothing in flight, offers from its first cycle
+      settle();
+      reset_pulse(24);
+      env.desc_offer_on = 1;
+      churn(30, 40);
+      wait_t0();
+      wait_init_done();
+      churn(20, 20);
+      env.sink.set_random(70);
+      wait_cycles(3000);
+
+      settle();
+      $display("offers gone untaken: reset %0d init %0d credit %0d forced %0d held %0d",
+               env.n_offer_gone[OFFER_RESET], env.n_offer_gone[OFFER_INIT],
+               env.n_offer_gone[OFFER_CREDIT], env.n_offer_gone[OFFER_FORCED],
+               env.n_offer_gone[OFFER_HELD]);
+      for (int k = 0; k < OFFER_CASES; k++)
+        check(env.n_offer_gone[k] >= MIN_GONE, $sformatf(
+              "%0d offers withdrawn or changed in case %s, expected %0d or more",
+              env.n_offer_gone[k], offer_case_e'(k), MIN_GONE));
+      check(env.n_discarded == 0, $sformatf("%0d descriptors discarded by a reset", env.n_discarded));
+      check(env.n_verdicts == env.n_accepted, $sformatf(
+            "%0d verdicts for %0d acceptances", env.n_verdicts, env.n_accepted));
+      check(count.accepted == env.n_accepted && count.transfers == env.n_verdicts, $sformatf(
+            "ports show %0d acceptances and %0d transfers, the scoreboard %0d and %0d",
+            count.accepted, count.transfers, env.n_accepted, env.n_verdicts));
+    endtask
+  endclass
+
   function automatic brc_afd_test create_test(string name);
     test_smoke              t_smoke;
     test_rand_mix           t_rand_mix;
@@ -1414,6 +1530,7 @@ package brc_afd_tests_pkg;
     test_forced_slot        t_forced;
     test_drop_c_alternate   t_drop_c;
     test_rand_ops           t_rand_ops;
+    test_desc_offer_change  t_offer;
     case (name)
       "smoke": begin
         t_smoke = new();
@@ -1514,6 +1631,10 @@ package brc_afd_tests_pkg;
       "rand_ops": begin
         t_rand_ops = new();
         return t_rand_ops;
+      end
+      "desc_offer_change": begin
+        t_offer = new();
+        return t_offer;
       end
       default: return null;
     endcase
