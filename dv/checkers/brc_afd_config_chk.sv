@@ -158,7 +158,8 @@ module brc_afd_config_chk #(
       ((addr >= AFD_REG_CLS_BASE) && (addr < CHK_CLS_END)) ||
       ((addr >= AFD_REG_PROF_BASE) && (addr < CHK_PROF_END));
   assign active_state = cfg_bank ? cfg_bank1_state : cfg_bank0_state;
-  assign request = {apb_paddr, apb_pwrite, apb_pwdata, apb_pstrb};
+  // a read leaves write data and strobes undefined
+  assign request = {apb_paddr, apb_pwrite, apb_pwrite ? {apb_pwdata, apb_pstrb} : 36'd0};
   assign commit_write = write_access && full_strobe && addr == AFD_REG_COMMIT && apb_pwdata[0] &&
       !cfg_commit_pending;
 

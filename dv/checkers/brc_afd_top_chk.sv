@@ -1,11 +1,13 @@
 module brc_afd_top_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic         desc_valid,
     input logic         desc_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         desc_valid,
     input logic [ 63:0] desc_sig,
     input logic [  2:0] desc_class,
     input logic [ 13:0] desc_len,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         vrd_valid,
     input logic         vrd_ready,
     input logic         vrd_admit,
@@ -99,17 +101,15 @@ module brc_afd_top_chk (
   assert property (@(posedge clk) apb_pready && apb_pslverr |-> apb_prdata == 32'd0)
   else $error("apb_prdata not zero on an error response");
 
-  // testbench side of the handshakes
-  a_desc_hold :
-  assert property (@(posedge clk) disable iff (!chk_rst_sync_n)
-      desc_valid && !desc_ready |=> desc_valid && $stable(
-      {desc_sig, desc_class, desc_len}
-  ))
-  else $error("descriptor driver withdrew an offer");
-
+  // apb requester out of reset, with write data and strobes compared on writes only, because a
+  // read leaves them undefined; the descriptor driver has no such rule and may withdraw or change
+  // an offer until it is accepted
   a_apb_request_hold :
-  assert property (@(posedge clk) apb_psel && !apb_pready |=> apb_psel && apb_penable && $stable(
-      {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb}
-  ))
+  assert property (@(posedge clk) disable iff (!chk_rst_sync_n)
+      apb_psel && !apb_pready |=> apb_psel && apb_penable && $stable(
+      {apb_pwrite, apb_paddr}
+  ) && (!apb_pwrite || $stable(
+      {apb_pwdata, apb_pstrb}
+  )))
   else $error("apb requester changed a transfer before its completion");
 endmodule

@@ -1461,8 +1461,8 @@ package brc_afd_tests_pkg;
       wait_cycles(4000);
       env.sink.mode = RDY_ALWAYS;
 
-      // Offers are never withdrawn here, because an idle cycle would take the command and no
-      // slot would be forced.
+      // forced slots; offers are never withdrawn here, because an idle cycle would take the
+      // command and no slot would be forced
       churn(0, 60);
       for (int n = 0; n < 40 && env.n_offer_gone[OFFER_FORCED] < MIN_GONE; n++) begin
         command_args(pool.sigs[n], pool.classes[n], 4'(n % 16));
