@@ -1415,7 +1415,7 @@ package brc_afd_tests_pkg;
     endfunction
 
     virtual function longint unsigned budget();
-      return 80_000;
+      return 150_000;
     endfunction
 
     function void churn(int unsigned withdraw, int unsigned change);
@@ -1436,17 +1436,19 @@ package brc_afd_tests_pkg;
       brc_afd_stim_pool        pool;
       port_count               count;
       bit               [31:0] status;
-      pool = random_pool(400);
+      pool = random_pool(64);
       pool.len_min = 0;
       count = new(env);
       env.observer = count;
 
       // power-on reset and init sweep
       churn(30, 40);
-      start(14);
+      start(14, 0, 24'h00_4000);
 
-      // full load, offers held back or replaced
+      // full load with offers held back or replaced, up to the commit of a low fixed AR and
+      // after it, so that verdicts also depend on the drop sample until the reset
       churn(20, 20);
+      while (env.gen == 0) tick();
       wait_cycles(3000);
 
       // credit limit, the payload changed in every cycle and then at random
@@ -1478,7 +1480,7 @@ package brc_afd_tests_pkg;
 
       // reset with nothing in flight, offers from its first cycle
       settle();
-      reset_pulse(24);
+      reset_pulse(40);
       env.desc_offer_on = 1;
       churn(30, 40);
       wait_t0();
