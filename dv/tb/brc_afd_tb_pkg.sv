@@ -1059,6 +1059,9 @@ package brc_afd_tb_pkg;
            $sformatf
            ("discarded %0d apb %0d apb_err %0d forced_slots %0d credit_stalls %0d acceptance %.6f ",
             n_discarded, n_apb, n_apb_err, n_forced, n_credit_stall, ratio),
+           $sformatf("offers_gone %0d/%0d/%0d/%0d/%0d ", n_offer_gone[OFFER_RESET],
+                     n_offer_gone[OFFER_INIT], n_offer_gone[OFFER_CREDIT],
+                     n_offer_gone[OFFER_FORCED], n_offer_gone[OFFER_HELD]),
            $sformatf("latency %0d..%0d at_13 %0d errors %0d", (n_verdicts == 0) ? 0 : lat_min,
                      lat_max, n_latency_13, errors)});
     endfunction

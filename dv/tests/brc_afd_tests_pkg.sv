@@ -129,6 +129,8 @@ package brc_afd_tests_pkg;
       pool.fresh_percent = 10;
       pool.len_min = 0;
       pool.len_big_percent = 3;
+      env.offer_withdraw = 5;
+      env.offer_change = 10;
       start();
       while (env.tcycle < 68_000) begin
         wait_cycles(997);
@@ -157,6 +159,8 @@ package brc_afd_tests_pkg;
       pool = random_pool(1500);
       pool.fresh_percent = 5;
       pool.load = 90;
+      env.offer_withdraw = 10;
+      env.offer_change = 20;
       start();
       env.sink.set_random(60);
       wait_cycles(15_000);
@@ -431,6 +435,8 @@ package brc_afd_tests_pkg;
     virtual task body();
       brc_afd_stim_pool pool;
       pool = random_pool(500);
+      env.offer_withdraw = 10;
+      env.offer_change = 20;
       start();
       env.sink.set_burst(1, 40, 1, 60);
       wait_cycles(12_000);
@@ -485,6 +491,9 @@ package brc_afd_tests_pkg;
 
     virtual task body();
       longint unsigned accepted;
+
+      // offers are changed but never withdrawn, so that one stands in the first cycle after a sweep
+      env.offer_change = 20;
       first_cycles(TB_ID, 0, 0, TB_INIT_VISITS - 1);
       check(env.n_accepted >= 1, "nothing accepted after the first sweep");
 
@@ -1337,6 +1346,8 @@ package brc_afd_tests_pkg;
       pool.fresh_percent = 5;
       pool.len_min = 0;
       pool.len_big_percent = 2;
+      env.offer_withdraw = 10;
+      env.offer_change = 20;
       start(14, 256);
       while (env.cyc < 380_000) begin
         int unsigned pick;
@@ -1490,10 +1501,6 @@ package brc_afd_tests_pkg;
       wait_cycles(3000);
 
       settle();
-      $display("offers gone untaken: reset %0d init %0d credit %0d forced %0d held %0d",
-               env.n_offer_gone[OFFER_RESET], env.n_offer_gone[OFFER_INIT],
-               env.n_offer_gone[OFFER_CREDIT], env.n_offer_gone[OFFER_FORCED],
-               env.n_offer_gone[OFFER_HELD]);
       for (int k = 0; k < OFFER_CASES; k++)
         check(env.n_offer_gone[k] >= MIN_GONE, $sformatf(
               "%0d offers withdrawn or changed in case %s, expected %0d or more",
