@@ -121,7 +121,12 @@ with nonblocking assignments.
 Component          Behaviour
 ================== ===========================================================
 Descriptor driver  Offers what the stimulus object returns and holds it until
-                   it is accepted. Between offers the fields are random.
+                   it is accepted. Between offers the fields are random. A
+                   test can set ``offer_withdraw`` and ``offer_change``, in
+                   percent of the cycles with an offer standing. The offer is
+                   then held back for one cycle with random fields, or
+                   replaced by the next descriptor of the stimulus, or by
+                   random fields one time in four.
 Stimulus           A ``brc_afd_stim`` object. ``next`` is called in every cycle
                    in which the driver is free; ``on_verdict`` is called for
                    every verdict transferred, with its descriptor's fields.
@@ -181,6 +186,14 @@ Reset                         ``desc_ready``, ``vrd_valid``, ``apb_pready``
 Watchdog                      each test has a cycle budget
 ============================= ================================================
 
+Every offer that is withdrawn or changed before it is accepted is counted
+from the ports by the reason ``desc_ready`` was low under it: reset, init
+sweep, credit limit or forced slot. An offer that the driver holds back in a
+cycle with ``desc_ready`` high is counted as a fifth case. The five counts are
+printed as ``offers_gone`` on the summary line of every test. The model is
+stepped with an acceptance only in a cycle with ``desc_valid`` and
+``desc_ready`` both high, so an offer that is not taken never reaches it.
+
 The invariants of the requirements are covered as follows. Loss, duplication
 and reordering of descriptors are caught by the order and count checks. The
 byte counts of a flow are kept by the model with the rollover rule and reach
@@ -198,7 +211,7 @@ Running the tests
 runs the lists ``dv/tests/tests.txt``, ``dv/tests/review_tests.txt``,
 ``dv/tests/cov_tests.txt``, ``dv/tests/table_tests.txt`` and
 ``dv/tests/reconfig_tests.txt``. Each line names a test, the epoch width of the
-build and a seed, optionally followed by plusargs. The five lists hold 82, 26,
+build and a seed, optionally followed by plusargs. The five lists hold 84, 26,
 9, 8 and 7 runs. ``make test-unit`` also runs
 ``scripts/lfsr_check.py`` (see `LFSR and fair-share tests`_). Every run starts
 from random initial state (``+verilator+rand+reset+2``) with assertions on,
@@ -223,11 +236,13 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
      - 200 random flows at full load after the init sweep
      - ``ID`` value, no forced slot
    * - ``rand_mix``
-     - random flows of all classes at full load across the first rollover,
-       with snapshots read under traffic
+     - random flows of all classes across the first rollover, with snapshots
+       read under traffic; offers are withdrawn in 5% and changed in 10% of
+       the cycles with an offer
      - a rollover is reached, no forced slot
    * - ``rand_mix_bp``
-     - random flows with a random and then bursty verdict sink
+     - random flows with a random and then bursty verdict sink; offers are
+       withdrawn in 10% and changed in 20% of the cycles with an offer
      - the credits run out at least once
    * - ``same_flow_rollover``
      - one flow in every cycle across a rollover with a commit and a plain
@@ -254,11 +269,14 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
        traffic of installed flows
      - window length after each commit
    * - ``backpressure``
-     - bursty, random and absent verdict ready
+     - bursty, random and absent verdict ready; offers are withdrawn in 10%
+       and changed in 20% of the cycles with an offer
      - exactly 32 verdicts outstanding when ready stays low, credits run out
    * - ``reset_traffic``
      - resets under traffic, with a descriptor and an access in the first
-       cycle after reset and after the init sweep
+       cycle after reset and after the init sweep; offers are changed in 20%
+       of the cycles with an offer and never withdrawn, so that one stands in
+       the first cycle after each sweep
      - completion cycle of the first access, ``INIT_BUSY`` at the end of the
        sweep, first acceptance in cycle 4,104, ``LFSR_SEED`` back at its reset
        value
@@ -328,11 +346,25 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
      - offered bytes above ten allotments and admitted bytes below six in
        each sending window
    * - ``rand_ops``
-     - random traffic with fresh flows and zero and jumbo lengths, and at
-       random: commands, flushes, shadow writes and commits, seed writes,
+     - random traffic with fresh flows and zero and jumbo lengths, offers
+       withdrawn in 10% and changed in 20% of the cycles with an offer, and
+       at random: commands, flushes, shadow writes and commits, seed writes,
        snapshots, forced queue depths, sink modes, ``AGE_LIMIT`` writes and
        resets
      - scoreboard only
+   * - ``desc_offer_change``
+     - 64 random flows whose offers are withdrawn and changed before
+       acceptance: in the power-on reset and init sweep, at full load up to
+       and after the commit of a fixed AR of 0x004000 (so that verdicts
+       include drops), with 32 verdicts outstanding (the payload changed in
+       every cycle, then at random), in the forced slots of table commands,
+       in the init sweep of a ``HASH_KEY_LO`` write (the payload changed in
+       every cycle), and in a 40-cycle reset and its init sweep (builds with
+       ``EPOCH_W`` of 12 and 6)
+     - exactly 32 verdicts outstanding at the credit limit; at least 8 offers
+       withdrawn or changed untaken in each of the five cases; no descriptor
+       discarded; verdicts equal to acceptances, and both equal to the counts
+       taken from the ports
    * - ``flush_end_idle``, ``flush_end_saturated``
      - ``FLUSH`` writes and ``STATUS`` reads back to back from 15 cycles
        before the last visit of a flush sweep until after it, at each of the
@@ -1525,6 +1557,26 @@ effects add up:
 With the prime-period LFSR the sample subset no longer depends on the
 rotation, and the binomial spread of 4.4% over ten windows remains, which is
 why ``exp_weighted_line`` now measures 200 windows.
+
+Port assertions
+---------------
+
+``brc_afd_top_chk`` is bound to ``brc_afd_top`` and checks the outputs at the
+ports: quiet outputs in reset, known outputs after it, a verdict held until its
+transfer, and the APB4 completer timing. On the inputs it checks only the
+APB4 requester rule of holding a transfer from its setup cycle to its
+completion. The rule is checked only while the block is out of reset, because
+the interface specification (Bracciano-AFD interface specification, section
+Reset) places no rule on the requester during reset, so an access can be held
+across a reset or dropped in it. Write data and strobes are compared on writes
+only, because a read leaves them undefined. ``a_master_holds_access`` in
+``brc_afd_config_chk`` applies the same rule from the first cycle after reset.
+
+Nothing is asserted on ``desc_valid``, the descriptor fields, ``vrd_ready`` or
+``q_depth``. The descriptor stream places no rule on ``desc_valid`` or the
+payload between acceptances (same specification, section Descriptor stream).
+An assertion that an offer is held until it is accepted would therefore be
+wrong, and ``desc_offer_change`` trips one in its first init sweep.
 
 Cover points
 ------------
