@@ -354,7 +354,7 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
      - scoreboard only
    * - ``desc_offer_change``
      - 64 random flows whose offers are withdrawn and changed before
-       acceptance: in the power-on reset and init sweep, at full load up to
+       acceptance: in the power-on reset and init sweep, under traffic up to
        and after the commit of a fixed AR of 0x004000 (so that verdicts
        include drops), with 32 verdicts outstanding (the payload changed in
        every cycle, then at random), in the forced slots of table commands,

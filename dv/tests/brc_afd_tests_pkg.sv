@@ -1456,7 +1456,7 @@ package brc_afd_tests_pkg;
       churn(30, 40);
       start(14, 0, 24'h00_4000);
 
-      // full load with offers held back or replaced, up to the commit of a low fixed AR and
+      // traffic with offers held back or replaced, up to the commit of a low fixed AR and
       // after it, so that verdicts also depend on the drop sample until the reset
       churn(20, 20);
       while (env.gen == 0) tick();
