@@ -945,7 +945,7 @@ package brc_afd_model_pkg;
         sc_on     = 1;
         sc_visits = 0;
         sc_epoch  = epoch_abs;
-        sc_period = scrub_p;
+        sc_period = scrub_q;
         sc_late   = 0;
       end
 

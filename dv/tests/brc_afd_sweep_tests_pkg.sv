@@ -129,6 +129,11 @@ package brc_afd_sweep_tests_pkg;
       return seen.size() != 0 && seen[0].data[b];
     endfunction
 
+    function bit any_seen(int b);
+      foreach (seen[i]) if (seen[i].data[b]) return 1;
+      return 0;
+    endfunction
+
     function bit all_seen(int b);
       foreach (seen[i]) if (!seen[i].data[b]) return 0;
       return seen.size() != 0;
@@ -376,11 +381,12 @@ package brc_afd_sweep_tests_pkg;
     endfunction
 
     virtual function longint unsigned budget();
-      return 850_000;
+      return 950_000;
     endfunction
 
     virtual task body();
       longint unsigned next_pass;
+      longint unsigned b48;
       longint unsigned quiet_from;
       longint unsigned t0;
       int              restarts;
@@ -416,9 +422,10 @@ package brc_afd_sweep_tests_pkg;
             "%0d restarts, %0d reads around %0d, SCRUB_ACTIVE and INIT_BUSY high in all: %0b",
             restarts, around, next_pass, all_high));
 
-      // the new pass has P = 5, so it is late from epoch 40, not 36, and ends within its bound
+      // the replacing pass keeps P = 4 of the pass it replaces, although SCRUB_CFG is 5, so it is
+      // late from epoch 36, not 40, and ends within its bound
       quiet_from = env.init_to + 1;
-      t0 = next_pass + 1 + 8 * WINDOW;
+      t0 = next_pass + 1 + 4 * WINDOW;
       poll_span(env.tcycle + 2, t0 + 2000);
       check(all_seen(4) && late_from(quiet_from, t0), $sformatf(
             "pass of epoch 32: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
@@ -426,6 +433,12 @@ package brc_afd_sweep_tests_pkg;
       poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
       check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
             "replacing pass late from %0d: SCRUB_ACTIVE fell in %0d", t0 + 1, fall));
+
+      // with no pass running, SCRUB_CFG = 5 decides the next start, so none at epoch 48
+      b48 = next_pass + 16 * WINDOW;
+      poll_span(b48 - 40 + phase(), b48 + 2000);
+      check(seen.size() != 0 && !any_seen(4), $sformatf(
+            "SCRUB_ACTIVE seen high around the boundary into epoch 48 in %0d", b48));
     endtask
   endclass
 
