@@ -395,10 +395,12 @@ sweep ends and status bits in ``dv/tests/brc_afd_sweep_tests_pkg.sv``, and
      - a late pass under full load held to a few visits by ``AGE_LIMIT``
        writes that restart the init sweep back to back, with ``SCRUB_CFG``
        = 5 written in it, until the pass of epoch 32 replaces it
-     - ``SCRUB_ACTIVE`` high across the replacement; the new pass takes the
-       period of 5, so after the last init sweep no slot is forced before
-       t0+4 and slots are forced in t0+4 and t0+8 for t0 the first cycle of
-       epoch 40, and the pass is over within 49,248 cycles of t0
+     - ``SCRUB_ACTIVE`` high across the replacement; the new pass keeps the
+       period of 4 of the pass it replaces, so after the last init sweep no
+       slot is forced before t0+4 and slots are forced in t0+4 and t0+8 for
+       t0 the first cycle of epoch 36, and the pass is over within 49,248
+       cycles of t0; with no pass running at the boundary into epoch 48 the
+       value 5 applies, and ``SCRUB_ACTIVE`` stays low around it
    * - ``scrub_cfg_write``
      - ``STATUS`` read back to back under full load while ``SCRUB_CFG`` is
        written: 5 in epoch 18 during the pass of epoch 16, 6 while that pass

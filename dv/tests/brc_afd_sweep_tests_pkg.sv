@@ -374,7 +374,7 @@ package brc_afd_sweep_tests_pkg;
 
   // a late pass under full load held to a few visits by init sweeps restarted back to back, so
   // that it still runs when the pass of epoch 32 replaces it; SCRUB_CFG = 5 is written while it
-  // runs and becomes the period of the new pass
+  // runs, and the new pass keeps the period of the pass it replaces
   class test_scrub_replace extends sweep_test;
     function new();
       super.new("scrub_replace");
