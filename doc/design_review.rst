@@ -357,3 +357,68 @@ rule was revised after each reading. Their cases are the last rows.
      - Both are stated in the interface specification. The floor case
        needs the class's ``ARMAX`` in the drop decision and is not fixed.
      - ``held_flag_rise``
+
+Review of the scrub period change
+---------------------------------
+
+Verification found that a sequence of ``SCRUB_CFG`` writes could restart
+every scrub pass in the cycle in which it turned late (first row). The scrub
+rule was changed so that each pass has a period of its own and turns late at
+a quarter of it. One reviewer who had no part in the change read the changed
+specification with the requirements and reported the other rows, and each
+was taken into the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At EPOCH_W = 6, ``SCRUB_CFG`` written to 4 in each boundary cycle
+       into an odd multiple of 16 and back to 5 three cycles later, under a
+       descriptor in every cycle. The period was read in every cycle, so
+       each pass was replaced as it turned late and no visit was made in 64
+       windows. The epoch of a pinned flow aliased, and its descriptor of 64
+       bytes was dropped with ct = 1,800,064. With a constant period the
+       stated bound still let an entry reach an age of 65 windows at
+       EPOCH_W = 6.
+     - high
+     - A pass takes its period when it starts with no pass running and keeps
+       it to the end. It turns late a quarter of its period after its start,
+       so it ends before the next start, and a valid entry is at most 57
+       windows old at EPOCH_W = 6 when a visit reaches it.
+     - ``scrub_cfg_starve`` (EPOCH_W = 6), ``scrub_cfg_write``,
+       ``make formal`` (scheduler, ``period`` and ``ends`` tasks)
+   * - A pass held back by init sweeps is replaced at a multiple of its
+       period of 4 by a pass that takes a new ``SCRUB_CFG`` of 11. That pass
+       starts off its own grid and is replaced 16 windows later without
+       ending, although ``INIT_BUSY`` stays low.
+     - medium
+     - A pass that replaces another keeps the period of the pass it
+       replaces, so every pass starts on a multiple of its own period.
+     - ``scrub_replace`` (EPOCH_W = 6), ``make formal`` (scheduler,
+       ``a_scrub_shift_load``)
+   * - "A pass that replaces a late pass is not late" reads either as not
+       late from its start or as never late, and the two readings differ in
+       ``desc_ready`` for thousands of cycles.
+     - medium
+     - A replacing pass does not take over the lateness of the pass it
+       replaces and is late from its own t0+1.
+     - ``scrub_replace``, ``make formal`` (scheduler, ``a_scrub_restart``
+       and ``a_scrub_late_due``)
+   * - ``AGE_LIMIT`` written every 4,100 cycles for 70 windows cuts off
+       every init sweep before its last sets, and the scrub never reaches
+       them, so the stored epochs there pass 2^EPOCH_W - 1 windows although
+       the specification said they never do.
+     - low
+     - The bound is stated from the end of each init sweep and while
+       ``INIT_BUSY`` stays low. No descriptor or command sees the table
+       while it is high.
+     - ``scrub_replace`` (init sweeps restarted back to back)
+   * - A waiting command written before p+31 can also take the slot forced
+       for the flush visit, which the rule of the flush bound did not name.
+     - low
+     - The rule names any waiting command.
+     - ``review_scrub_flush``, ``make formal`` (scheduler, ``flush`` task)
