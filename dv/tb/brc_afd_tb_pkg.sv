@@ -1018,7 +1018,7 @@ package brc_afd_tb_pkg;
         drv.apb_pwrite = apb_cur.write;
         drv.apb_paddr = apb_cur.addr;
         drv.apb_pwdata = apb_cur.wdata;
-        drv.apb_pstrb = apb_cur.strb;
+        drv.apb_pstrb = apb_cur.write ? apb_cur.strb : 4'h0;
       end
       drv.apb_pprot = 3'(rng.below(8));
 
