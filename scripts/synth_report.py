@@ -11,6 +11,7 @@ AREA_LINE = re.compile(r"^\s*Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)
 PATH_LINE = re.compile(r"^(-?[0-9.]+) (\S+) (\S+)$")
 HIER_LINE = re.compile(r"^\s*(\d+)\s+\S+ ( *)(\S+)$")
 WORST_PATHS = 10
+RESET_HEAD = "reset assertion, reset net unbuffered"
 
 
 class ReportError(Exception):
@@ -129,6 +130,34 @@ def timing_table(lines):
     return header, paths
 
 
+def reset_table(lines):
+    # listed after the data pins when the constraints time the fall of rst_n
+    heads = [i for i, line in enumerate(lines) if line == RESET_HEAD]
+    if not heads:
+        return None
+    count = None
+    paths = []
+    in_table = False
+    ended = False
+    for line in lines[heads[0] + 1:]:
+        if not in_table:
+            if line == "slack startpoint endpoint":
+                in_table = True
+            elif line.startswith("paths "):
+                count = int(line.split(" ", 1)[1])
+            continue
+        if line == "end of reset paths":
+            ended = True
+            break
+        found = PATH_LINE.match(line)
+        if not found:
+            raise ReportError(f"unparsed reset timing line: {line}")
+        paths.append((float(found.group(1)), found.group(2), found.group(3)))
+    if not ended or count is None or not paths or len(paths) != count:
+        raise ReportError("synth_timing.rpt has no complete reset assertion table")
+    return paths
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", help="flow work folder (WORK_HOME)")
@@ -142,7 +171,11 @@ def main():
         total, cells, area = cell_table(stat, args.design)
         units = unit_cells(stat, args.design)
         timing_path = os.path.join(base, "synth_timing.rpt")
-        header, paths = timing_table(read(timing_path))
+        timing = read(timing_path)
+        header, paths = timing_table(timing)
+        reset_paths = reset_table(timing)
+        if reset_paths is None and args.design == "brc_afd_top":
+            raise ReportError("synth_timing.rpt has no reset assertion table for the top")
         if not os.path.isfile(netlist):
             raise ReportError(f"missing netlist {netlist}")
         if os.path.getmtime(timing_path) < os.path.getmtime(netlist):
@@ -174,6 +207,14 @@ def main():
     print("slack(ps)  startpoint -> endpoint")
     for slack, start, end in paths[:WORST_PATHS]:
         print(f"{slack:9.1f}  {start} -> {end}")
+
+    # The reset net has no buffers before placement, so this slack is printed
+    # and does not fail the target.
+    if reset_paths:
+        print("reset assertion   reset net unbuffered, not a check before placement")
+        print(f"reset worst slack {reset_paths[0][0]:.1f} ps over {len(reset_paths)} outputs")
+        for slack, start, end in reset_paths[:WORST_PATHS]:
+            print(f"{slack:9.1f}  {start} -> {end}")
     return 1 if failing else 0
 
 

@@ -51,11 +51,12 @@ set unit_output_hold $hold_uncertainty
 set unit_output_min [expr { $hold_uncertainty - $unit_output_hold }]
 set unit_input_min [expr { $unit_output_hold - $top_skew }]
 
-# The synchronized reset is released through one delay chain at the top
-# level, so that it reaches a unit no earlier than 300 ps after the edge.
-# Padding it there once spares every unit the removal padding of each flop.
-# At the slow corner the chain and the distribution to the units take up to
-# 1,000 ps.
+# The unit rst_n delays assume that the synchronized reset is released
+# through a delay chain at the top level, no earlier than 300 ps and no later
+# than 1,000 ps after the edge. The top level has no such chain, and the
+# synchronizer output reaches the units directly, so the removal checks of the
+# unit layouts hold only for that assumed arrival. The figures are kept
+# because every unit layout was signed off with them.
 set reset_input_min 300
 set reset_input_max 1000
 
@@ -103,9 +104,28 @@ set ports [concat [delete_from_list [all_inputs] [get_ports clk]] [all_outputs]]
 if { $design == "brc_afd_top" } {
   brc_port_delays $ports $block_input_max $block_input_min $block_output_max $block_output_min
 
-  # rst_n only reaches the two-flop synchronizer, which asserts reset
-  # asynchronously and retimes its release to clk.
-  set_false_path -from [get_ports rst_n]
+  # The fall of rst_n is timed with the block input budget through the clear
+  # pins of the synchronizer and the output registers to the block outputs.
+  # OpenSTA leaves clear and preset arcs out of timing unless this variable
+  # is set.
+  set ::sta_preset_clear_arcs_enabled 1
+
+  # The fall is false into registers and macros, because each is cleared by
+  # the same reset or holds data that is written again before it is used, and
+  # the init sweep rewrites the flow table. The rise only reaches the two-flop
+  # synchronizer, which retimes it to clk.
+  set_false_path -fall_from [get_ports rst_n] -to [all_registers]
+  set_false_path -rise_from [get_ports rst_n]
+
+  # A register-launched path through a clear or preset pin and on through a
+  # register output is false. A clock edge never lowers the synchronizer
+  # output, because both its flops load a one once released, and the release
+  # changes no register output. OpenSTA still times the preset and clear arcs
+  # of the release, which the library conditions on the other pin being low
+  # and which this flow ties high. Recovery and removal checks of the release
+  # end at the pin and are kept.
+  set_false_path -from [all_registers] -through [all_registers -async_pins] \
+    -through [all_registers -output_pins]
 } else {
   brc_port_delays $ports $unit_input_max $unit_input_min $unit_output_max $unit_output_min
   set_input_delay -clock core_clock {*}$reference -max $reset_input_max [get_ports rst_n]
