@@ -31,12 +31,18 @@ synthesis, so the reports name the unit of every cell and path.
 After the netlist is written, ``syn/synth_timing.tcl`` times it with OpenSTA
 at the slow corner and writes ``synth_timing.rpt`` next to the flow's cell
 report. Clocks are ideal and wires have no load at this point. Only data pins
-are timed. Recovery and removal checks are switched off in this report,
-because the synchronized reset is not yet buffered, and they are timed in
-layout. ``scripts/synth_report.py`` reads both reports and prints the cell,
-flop and macro counts, the area and the worst setup paths with their start
-and end points. It fails when a report or a section of it is missing, and it
-returns an error when any listed path has negative slack.
+are timed against the target. Recovery and removal checks are switched off in
+this report, because the synchronized reset is not yet buffered. For the same
+reason the data pins are timed with the clear and preset arcs off, since
+through them the slew of the unbuffered net would reach every register
+output. The arcs are then turned on again, and the paths of the reset
+assertion to the block outputs are listed after the data pins in a group of
+their own. ``scripts/synth_report.py`` reads both reports and prints the
+cell, flop and macro counts, the area, the worst setup paths with their start
+and end points and the worst reset assertion paths. It fails when a report or
+a section of it is missing, the reset assertion list of the top included, and
+it returns an error when any listed data path has negative slack. The slack
+of the reset assertion is printed and does not fail the target.
 
 After a layout, ``syn/signoff.tcl`` writes ``signoff.rpt`` with the worst
 setup and hold path of each corner on extracted wires, recovery and removal
@@ -125,6 +131,17 @@ the hold uncertainty, so the path is covered for the uncertainty and the
 skew together. The constraint file derives every unit figure from these few
 numbers.
 
+Timing at the block ports is not signed off. A unit takes the whole block
+budget at its pins that are also block ports, while every port between units
+is charged the route and skew allowances above. Placed timing of the whole
+block is not run, so the route between a block pin and a unit pin and the
+skew between the unit trees and the clock at the block pins are charged
+nowhere. Nor do the unit layouts show room for them. The worst slow-corner
+setup slack of the configuration is +73.4 ps, less than the 200 ps of route
+and skew. The worst fast-corner hold slacks of the units lie between +19.7
+and +28.1 ps, less than the 50 ps of skew (see the layout table under
+Results).
+
 A few outputs need more than 400 ps. Each is listed in the constraint file
 with the time at which it reaches the sender's pin, and every receiver takes
 the rest of the cycle from that time plus the route and skew allowances:
@@ -146,16 +163,60 @@ the S8 writes cross the store from its pins, so both reach the way bank
 later than a register output. The rest of the store is timed against the
 bank's timing model, so it needs no budget for these ports.
 
-``rst_n`` of a unit has a minimum input delay of 300 ps. The synchronized
-reset must be released through one delay chain at the top level, so that it
-reaches every unit no earlier than that. Padding it there once spares each
-unit the removal padding of all its flops. At the slow corner the chain and
-the distribution to the units take up to 1,000 ps.
+In a unit, ``rst_n`` is the synchronizer output. Its delays of 300 and
+1,000 ps assume that the synchronized reset is released through a delay chain
+at the top level, which would spare every unit the removal padding of its
+flops. There is no such chain. ``brc_afd_top`` connects the synchronizer
+output to every unit directly, and no flow script inserts one. The removal
+check of each unit layout is therefore met against an arrival that nothing
+provides, and at the fast corner the real release can reach a flop far
+sooner than 300 ps after the edge. Recovery and removal on the real reset
+net are not signed off. The unit figures are kept because every unit layout
+was signed off with them.
 
-``rst_n`` of the block is a false path. It only reaches the two-flop
-synchronizer, which asserts reset asynchronously and retimes its release to
-``clk``. In a unit, ``rst_n`` is the synchronizer output and is timed
-like any other input, recovery and removal included.
+OpenSTA leaves the clear and preset arcs of a flop out of timing unless
+``sta_preset_clear_arcs_enabled`` is set, and the installed OpenROAD has it
+off by default. Recovery and removal checks
+(``sta_recovery_removal_checks_enabled``) are on by default. The unit branch
+of the constraint file and ``syn/signoff.tcl`` leave both variables as they
+are, so no unit layout times a path from ``rst_n`` through a clear pin to a
+unit output.
+
+At the block, the fall of ``rst_n`` is timed with the block input budget.
+The top branch of the constraint file enables the clear and preset arcs, so
+the fall is timed through the synchronizer clear, the synchronized reset net
+and the clear pin of each output register to the block outputs, against
+their output budget. This is the timing that the interface specification,
+section Reset, asks of a synchronous assertion. The fall is a false path into
+registers and macros, because each is cleared by the same reset or holds
+data that is written again before it is used, and the init sweep rewrites
+the flow table. The rise of ``rst_n`` stays a false path, because it only
+reaches the two-flop synchronizer, which retimes it to ``clk``. A path
+launched by a register that passes a clear or preset pin and then a register
+output is also false. A clock edge never lowers the synchronizer output,
+because both its flops load a one once released, and the release changes no
+register output. OpenSTA still times the arcs of the release from one
+asynchronous pin to the output, which the library conditions on the other
+pin being low, and the flow ties that pin high. The recovery and removal
+checks of the release end at the pin and are kept.
+
+Each part of the reset is timed as follows:
+
+=============================================== ================================
+Path                                            Timed in
+=============================================== ================================
+Fall of ``rst_n`` to the block outputs          ``make synth`` only, before
+                                                placement, with the reset net
+                                                unbuffered, so it is reported
+                                                and not checked
+Unit ``rst_n`` through a clear pin to an output nowhere on its own, and only
+                                                within the row above
+Recovery and removal at unit flops              unit layouts, against the
+                                                assumed 300 and 1,000 ps
+Recovery and removal on the real reset net      nowhere
+Rise of ``rst_n`` at the synchronizer           false path
+Register-launched, through a clear pin          false path
+=============================================== ================================
 
 Hold is repaired before detailed routing on estimated wires, with a margin
 of 30 ps (``HOLD_SLACK_MARGIN``) for the change to extracted wires. The
@@ -169,42 +230,57 @@ Results
 -------
 
 Synthesis of the full-size design at the slow corner, measured with
-``make BUILD=build synth`` on commit 074351a, whose RTL is the final one:
+``make synth`` on commit b3fa3f6, whose RTL differs from that of commit
+074351a only in the scheduler:
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-Cells                           95,268 (95,202 standard cells)
-Flops                           13,851
+Cells                           95,215 (95,149 standard cells)
+Flops                           13,855
 Latches                         0
 Macros                          64 fakeram7_2048x39, 2 fakeregfile_128x64
-Area                            227,908 µm²
-Worst setup slack, data pins    +982.3 ps
+Area                            227,901 µm²
+Worst setup slack, data pins    +935.6 ps
+Worst slack, reset assertion    -35,694.4 ps (reset net unbuffered)
 =============================== ==========================================
 
-No path has negative slack after synthesis. The worst endpoints are the
-class limits of a configuration bank, written from the APB address. On
-commit 618cb9d the worst slack was +920.3 ps, at the averages of the
-fair-share controller. The cells of each unit, with its submodules, from the
-hierarchy of the synthesis report, on commit 7bb1193 before the LFSR and
-fair-share change, on commit 618cb9d after it, and on commit 074351a with
-the renamed lookup signals and the fair-share arrival decode selected by the
-valid:
+No data path has negative slack after synthesis. The worst endpoints are the
+shared-entry fields of the lookup's S7 register, fed from its S7 flow
+fields. On commit 074351a the worst slack was +982.3 ps with 95,268 cells
+and 13,851 flops, at the class limits of a configuration bank, and on commit
+618cb9d it was +920.3 ps, at the averages of the fair-share controller.
 
-=========================== ======= ======= =======
-Unit                        7bb1193 618cb9d 074351a
-=========================== ======= ======= =======
-``brc_afd_config``          35,893  31,514  31,514
-``brc_afd_lookup``          14,730  14,772  14,977
-``brc_afd_decide``          14,409  14,531  14,531
-``brc_afd_counters``        11,119  11,119  11,119
-``brc_afd_fairshare``       10,549  10,843  10,785
-``brc_afd_store``           10,067  10,067  10,067
-``brc_afd_sched``           1,901   2,086   2,086
-=========================== ======= ======= =======
+The reset assertion list holds all 63 output bits. Its worst path, to
+``desc_ready``, arrives at 37,468.4 ps against 1,774 ps required. ``rst_n``
+arrives at 780 ps, and the clear of the synchronizer takes 88.8 ps. The
+inverter that drives the synchronized reset to 8,035 clear pins without
+buffers then takes 28,185.2 ps and leaves a slew of 57,379.9 ps, on which the
+clear of the ``desc_ready`` register takes 8,214.6 ps. The last 199.8 ps, from
+that register to the pin, are ordinary. The stages other than the reset net
+and the clear of the output register take 1,068.6 ps, which leaves 705.4 ps
+for a buffered reset tree and that clear.
 
-The configuration and the lookup change by more than their RTL because of
-the ABC mapping described below.
+The cells of each unit, with its submodules, from the hierarchy of the
+synthesis report, on commit 7bb1193 before the LFSR and fair-share change, on
+commit 618cb9d after it, on commit 074351a with the renamed lookup signals
+and the fair-share arrival decode selected by the valid, and on commit
+b3fa3f6 with the scheduler change:
+
+=========================== ======= ======= ======= =======
+Unit                        7bb1193 618cb9d 074351a b3fa3f6
+=========================== ======= ======= ======= =======
+``brc_afd_config``          35,893  31,514  31,514  31,514
+``brc_afd_lookup``          14,730  14,772  14,977  14,867
+``brc_afd_decide``          14,409  14,531  14,531  14,547
+``brc_afd_counters``        11,119  11,119  11,119  11,119
+``brc_afd_fairshare``       10,549  10,843  10,785  10,785
+``brc_afd_store``           10,067  10,067  10,067  10,067
+``brc_afd_sched``           1,901   2,086   2,086   2,127
+=========================== ======= ======= ======= =======
+
+The configuration, the lookup and the drop decision change by more than
+their RTL because of the ABC mapping described below.
 
 The meter is smaller than the size above which the flow keeps a module, so
 its cells are counted with the top level (189 cells with the reset

@@ -121,11 +121,25 @@ ignored. A write whose ``apb_pstrb`` is not 4'b1111 completes with
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released through a two-flop
-synchronizer. If ``rst_n`` is high at rising edge c and at every edge after
-it, the first cycle out of reset is T0 = c+1. While the block is in reset:
+``rst_n`` clears the block asynchronously, and a two-flop synchronizer
+retimes its release to ``clk``. If ``rst_n`` is high at rising edge c and at
+every edge after it, the first cycle out of reset is T0 = c+1.
 
-* ``desc_ready``, ``vrd_valid``, ``apb_pready`` and ``apb_pslverr`` are low;
+The outputs take their reset values as soon as ``rst_n`` falls, without
+waiting for an edge. While the parser, the buffer manager or the APB
+requester keeps running, ``rst_n`` must therefore fall synchronously to
+``clk``, with the input delay of the other inputs (Bracciano-AFD
+implementation, section Constraints). If it falls in cycle t, every output
+has its reset value in cycle t, and a partner sees the reset values at edge
+t+1. At any other time ``rst_n`` may fall only while every partner is itself
+in reset or stopped, because an output that changes just before an edge can
+break the setup time of the partner that samples it. The release may come at
+any time.
+
+While the block is in reset:
+
+* ``desc_ready``, ``vrd_valid``, ``apb_pready`` and ``apb_pslverr`` are low,
+  and the verdict fields and ``apb_prdata`` are zero;
 * every descriptor and verdict in flight is discarded;
 * every register returns to its reset value, the flush marks, window counter,
   epoch and generation return to zero, and the flow table is treated as
