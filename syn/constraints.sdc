@@ -120,10 +120,10 @@ if { $design == "brc_afd_top" } {
   # A register-launched path through a clear or preset pin and on through a
   # register output is false. A clock edge never lowers the synchronizer
   # output, because both its flops load a one once released, and the release
-  # changes no register output. OpenSTA still times the preset and clear arcs
-  # of the release, which the library conditions on the other pin being low
-  # and which this flow ties high. Recovery and removal checks of the release
-  # end at the pin and are kept.
+  # changes no register output. OpenSTA still times the arcs by which a
+  # release would change an output, which the library gives only for the other
+  # asynchronous pin low, and synthesis ties that pin high. Recovery and
+  # removal checks of the release end at the pin and are kept.
   set_false_path -from [all_registers] -through [all_registers -async_pins] \
     -through [all_registers -output_pins]
 } else {
