@@ -1591,8 +1591,9 @@ Port assertions
 ---------------
 
 ``brc_afd_top_chk`` is bound to ``brc_afd_top`` and checks the outputs at the
-ports: quiet outputs in reset, known outputs after it, a verdict held until its
-transfer, and the APB4 completer timing. On the inputs it checks only the
+ports: quiet outputs in reset with the verdict fields and ``apb_prdata`` at
+zero, known outputs after it, a verdict held until its transfer, and the APB4
+completer timing. On the inputs it checks only the
 APB4 requester rule of holding a transfer from its setup cycle to its
 completion. The rule is checked only while the block is out of reset, because
 the interface specification (Bracciano-AFD interface specification, section

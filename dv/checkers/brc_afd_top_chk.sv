@@ -54,6 +54,12 @@ module brc_afd_top_chk (
   assert property (@(posedge clk) !chk_rst_sync_n |-> !desc_ready && !vrd_valid && !apb_pready && !apb_pslverr)
   else $error("output active while the block is in reset");
 
+  a_reset_zero :
+  assert property (@(posedge clk) !chk_rst_sync_n |-> {
+      vrd_admit, vrd_shared, vrd_flow, vrd_class, vrd_gen, apb_prdata
+  } == '0)
+  else $error("verdict fields or apb_prdata not zero while the block is in reset");
+
   a_outputs_known :
   assert property (@(posedge clk) chk_seen_reset |-> !$isunknown(
       {
