@@ -177,7 +177,7 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 | Unit | Commit | Cells | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `brc_afd_lookup` | 42f5b9c | 19,060 | 2,736.9 | +74.5 | +82.6 | +248.9 | +19.7 | 0 | met on the final RTL |
-| `brc_afd_sched` | 0c5339f | 3,449 | 401.0 | +118.2 | +91.4 | +273.7 | +26.7 | 0 | met |
+| `brc_afd_sched` | bd57c0d | 3,147 | 376.7 | +118.9 | +90.7 | +274.2 | +26.1 | 0 | met on the final RTL, with the scrub period held per pass |
 | `brc_afd_decide` | 618cb9d | 15,260 | 2,084.6 | +138.8 | +81.7 | +282.6 | +23.7 | 0 | met |
 | `brc_afd_fairshare` | 053cd6e | 12,794 | 1,424.3 | +105.3 | +90.9 | +267.0 | +27.5 | 0 | met on the final RTL |
 | `brc_afd_meter` | 618cb9d | 279 | 35.5 | +107.8 | +90.4 | +270.4 | +28.1 | 0 | met |
@@ -189,7 +189,9 @@ measured with `make pnr PNR_UNITS=<unit>` on the commit named.
 A unit laid out on an earlier commit has the same RTL file at the final
 commit. The include files have changed since only in definitions that such a
 unit does not read (the LFSR seed width and reset value, the APB port widths,
-and six definitions that no unit reads any more).
+and six definitions that no unit reads any more). The constraints have
+changed since only in the branch of the top level and in comments, so every
+unit is still timed against the same port delays.
 
 ## Known issues
 
