@@ -312,7 +312,7 @@ Unit                  Commit  Cells   Setup   Hold    Setup   Hold    Clock WC  
                                       WC      WC      BC      BC
 ===================== ======= ======= ======= ======= ======= ======= ============= ============= ===
 ``brc_afd_lookup``    42f5b9c 19,060  +74.5   +82.6   +248.9  +19.7   160.5-194.4   91.9-113.0    0
-``brc_afd_sched``     0c5339f 3,449   +118.2  +91.4   +273.7  +26.7   118.0-135.2   60.0-69.3     0
+``brc_afd_sched``     bd57c0d 3,147   +118.9  +90.7   +274.2  +26.1   117.0-130.8   59.4-67.2     0
 ``brc_afd_meter``     618cb9d 279     +107.8  +90.4   +270.4  +28.1   67.1-78.8     31.9-37.0     0
 ``brc_afd_decide``    618cb9d 15,260  +138.8  +81.7   +282.6  +23.7   149.1-188.2   83.7-106.8    0
 ``brc_afd_counters``  450b4e7 13,266  +122.3  +91.6   +275.1  +25.4   152.6-172.2   84.8-97.9     0
