@@ -191,7 +191,9 @@ section Reset, asks of a synchronous assertion. The fall is a false path into
 registers and macros, because each is cleared by the same reset or holds
 data that is written again before it is used, and the init sweep rewrites
 the flow table. The rise of ``rst_n`` stays a false path, because it only
-reaches the two-flop synchronizer, which retimes it to ``clk``. A path
+reaches the two-flop synchronizer, which retimes it to ``clk``. The exact T0
+that the interface specification gives for a release with the input delay
+of the other inputs is therefore not checked at the synchronizer. A path
 launched by a register that passes a clear or preset pin and then a register
 output is also false. A clock edge never lowers the synchronizer output,
 because both its flops load a one once released, and the release changes no

@@ -124,19 +124,23 @@ Reset
 -----
 
 ``rst_n`` clears the block asynchronously, and a two-flop synchronizer
-retimes its release to ``clk``. If ``rst_n`` is high at rising edge c and at
-every edge after it, the first cycle out of reset is T0 = c+1.
+retimes its release to ``clk``. ``rst_n`` must be low at one rising edge or
+more. Let c be the first rising edge at which ``rst_n`` is high after an edge
+at which it was low. The first cycle out of reset is T0 = c+1. When ``rst_n``
+rises with the input delay of the other inputs after edge c-1, c is the next
+edge. A release close to an edge can be taken by the synchronizer at either
+edge, so T0 is then c+1 or c+2.
 
 The outputs take their reset values as soon as ``rst_n`` falls, without
-waiting for an edge. While the parser, the buffer manager or the APB
-requester keeps running, ``rst_n`` must therefore fall synchronously to
-``clk``, with the input delay of the other inputs (Bracciano-AFD
-implementation, section Constraints). If it falls in cycle t, every output
-has its reset value in cycle t, and a partner sees the reset values at edge
-t+1. At any other time ``rst_n`` may fall only while every partner is itself
-in reset or stopped, because an output that changes just before an edge can
-break the setup time of the partner that samples it. The release may come at
-any time.
+waiting for an edge. While any partner that drives an input or samples an
+output keeps running (the parser, the verdict sink, the buffer manager or the
+APB requester), ``rst_n`` must therefore fall synchronously to ``clk``, with
+the input delay of the other inputs (Bracciano-AFD implementation, section
+Constraints). If it falls in cycle t, every output has its reset value in
+cycle t, and a partner sees the reset values at edge t+1. At any other time
+``rst_n`` may fall only while every partner is itself in reset or stopped,
+because an output that changes just before an edge can break the setup time
+of the partner that samples it.
 
 While the block is in reset:
 
@@ -474,13 +478,13 @@ accepted.
 Scrub sweep
 ~~~~~~~~~~~
 
-Each scrub pass has a period P. A pass starts in a boundary cycle b when the
-epoch E_s of the window that starts in b+1 is a multiple of 2^q, and q
-becomes the period of the new pass. While a pass runs in b, q is the period
-of that pass. Otherwise q is the value of ``SCRUB_CFG`` in b. A write to
-``SCRUB_CFG`` therefore takes effect at the first boundary at which no pass
-runs, and a running pass keeps its period to the end, as does a pass that
-replaces it.
+Each scrub pass has a shift P, and passes start 2^P windows apart. A pass
+starts in a boundary cycle b when the epoch E_s of the window that starts in
+b+1 is a multiple of 2^q, and q becomes the shift of the new pass. While a
+pass runs in b, q is the shift of that pass. Otherwise q is the value of
+``SCRUB_CFG`` in b. A write to ``SCRUB_CFG`` therefore takes effect at the
+first boundary at which no pass runs, and a running pass keeps its shift to
+the end, as does a pass that replaces it.
 
 The pass runs from cycle b+1 to the cycle of its last visit, both included,
 and ``STATUS.SCRUB_ACTIVE`` is high in exactly the cycles in which a pass
@@ -529,13 +533,16 @@ visit reaches it: 57 at EPOCH_W = 6 and 2,817 at EPOCH_W = 12. That is below
 every set and restarts every shared entry, and while ``INIT_BUSY`` stays low,
 the scrub therefore keeps every stored epoch of a valid entry and every
 shared entry within 2^EPOCH_W - 1 windows of the current one, and no age is
-taken modulo 2^EPOCH_W from an older epoch. While ``INIT_BUSY`` is high no
-descriptor is accepted and no command is started, so no operation sees the
-table. This is why the ranges of ``AGE_LIMIT`` and ``SCRUB_CFG`` depend on
-EPOCH_W.
+taken modulo 2^EPOCH_W from an older epoch. The bound also holds for the
+operations started in the cycles between an init request and the start of
+its sweep, which see the table as it was before the request. Once a sweep
+has started, no descriptor is accepted and no command is started until it
+ends, and the visits in the cycles before a restarted sweep only write sets
+that the new sweep clears before any descriptor or command reads them. This
+is why the ranges of ``AGE_LIMIT`` and ``SCRUB_CFG`` depend on EPOCH_W.
 
 With the reset value of ``SCRUB_CFG`` (SCRUB_MAX, 11 at EPOCH_W = 12) and
-T_w = 2^14, the first pass starts in window 2,048 and the first slot is
+T_w = 2^14, the first pass runs from window 2,048 and the first slot is
 forced in window 2,560, about 0.11 s after reset, under continuous traffic.
 
 Rate metering
@@ -797,7 +804,7 @@ Flush written during an init sweep              Marker started after the init
 Init sweep starting during a flush sweep        Flush sweep ends, no further
                                                 flush visit
 Scrub boundary during a running scrub pass      Pass restarted at set 0
-``SCRUB_CFG`` write while a scrub pass runs     The pass keeps its period,
+``SCRUB_CFG`` write while a scrub pass runs     The pass keeps its shift,
                                                 and the new value applies from
                                                 the first boundary at which no
                                                 pass runs
