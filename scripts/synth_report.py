@@ -97,11 +97,11 @@ def unit_cells(lines, design):
     return units
 
 
-def timing_table(lines):
+def path_table(lines, end, what):
+    # "key value" lines, then one path a line from "slack startpoint endpoint" to the end line
     header = {}
     paths = []
     in_table = False
-    ended = False
     for line in lines:
         if not in_table:
             if line == "slack startpoint endpoint":
@@ -110,23 +110,24 @@ def timing_table(lines):
                 key, value = line.split(" ", 1)
                 header[key] = value
             continue
-        if line == "end of paths":
-            ended = True
-            break
+        if line == end:
+            if "paths" not in header or not paths or len(paths) != int(header["paths"]):
+                raise ReportError(f"{what} path count does not match its table")
+            return header, paths
         found = PATH_LINE.match(line)
         if not found:
-            raise ReportError(f"unparsed timing line: {line}")
+            raise ReportError(f"unparsed {what} line: {line}")
         paths.append((float(found.group(1)), found.group(2), found.group(3)))
+    raise ReportError(f"synth_timing.rpt has no complete {what} table")
 
-    if not in_table or not ended:
-        raise ReportError("synth_timing.rpt has no complete path table")
-    for key in ("corner", "checks", "period", "paths"):
+
+def timing_table(lines):
+    header, paths = path_table(lines, "end of paths", "timing")
+    for key in ("corner", "checks", "period"):
         if key not in header:
             raise ReportError(f"synth_timing.rpt header lacks {key}")
     if header["corner"] != "WC":
         raise ReportError(f"timing is at corner {header['corner']}, not WC")
-    if not paths or len(paths) != int(header["paths"]):
-        raise ReportError("synth_timing.rpt path count does not match its table")
     return header, paths
 
 
@@ -135,27 +136,7 @@ def reset_table(lines):
     heads = [i for i, line in enumerate(lines) if line == RESET_HEAD]
     if not heads:
         return None
-    count = None
-    paths = []
-    in_table = False
-    ended = False
-    for line in lines[heads[0] + 1:]:
-        if not in_table:
-            if line == "slack startpoint endpoint":
-                in_table = True
-            elif line.startswith("paths "):
-                count = int(line.split(" ", 1)[1])
-            continue
-        if line == "end of reset paths":
-            ended = True
-            break
-        found = PATH_LINE.match(line)
-        if not found:
-            raise ReportError(f"unparsed reset timing line: {line}")
-        paths.append((float(found.group(1)), found.group(2), found.group(3)))
-    if not ended or count is None or not paths or len(paths) != count:
-        raise ReportError("synth_timing.rpt has no complete reset assertion table")
-    return paths
+    return path_table(lines[heads[0] + 1:], "end of reset paths", "reset timing")[1]
 
 
 def main():

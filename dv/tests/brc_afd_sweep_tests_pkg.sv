@@ -145,6 +145,21 @@ package brc_afd_sweep_tests_pkg;
           forced_in(t0 + 8, t0 + 8) == 1;
     endfunction
 
+    // a pass that runs throughout from start, with its first forced slots in t0+4 and t0+8
+    task expect_late(longint unsigned start, longint unsigned t0, string what);
+      poll_span(env.tcycle + 2, t0 + 2000);
+      check(all_seen(4) && late_from(start, t0), $sformatf(
+            "%s: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
+            what, all_seen(4), start, t0 + 8, forced_in(start, t0 + 8), t0 + 1));
+    endtask
+
+    // a pass late from t0+1 that ends within its bound
+    task expect_end(longint unsigned t0, string what);
+      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
+      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
+            "%s, late from %0d: SCRUB_ACTIVE fell in %0d", what, t0 + 1, fall));
+    endtask
+
     // cycle of the first read of the last run that saw bit b low after high, or -1
     function longint fall_of(int b);
       bit high;
@@ -426,13 +441,8 @@ package brc_afd_sweep_tests_pkg;
       // late from epoch 36, not 40, and ends within its bound
       quiet_from = env.init_to + 1;
       t0 = next_pass + 1 + 4 * WINDOW;
-      poll_span(env.tcycle + 2, t0 + 2000);
-      check(all_seen(4) && late_from(quiet_from, t0), $sformatf(
-            "pass of epoch 32: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
-            all_seen(4), quiet_from, t0 + 8, forced_in(quiet_from, t0 + 8), t0 + 1));
-      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
-      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
-            "replacing pass late from %0d: SCRUB_ACTIVE fell in %0d", t0 + 1, fall));
+      expect_late(quiet_from, t0, "pass of epoch 32");
+      expect_end(t0, "replacing pass");
 
       // with no pass running, SCRUB_CFG = 5 decides the next start, so none at epoch 48
       b48 = next_pass + 16 * WINDOW;
@@ -476,19 +486,15 @@ package brc_afd_sweep_tests_pkg;
       // raised to 5 in epoch 18, the pass keeps P = 4 and is late from epoch 20
       write_expect(TB_SCRUB_CFG, 5);
       t0 = b16 + 1 + 4 * WINDOW;
-      poll_span(env.tcycle + 2, t0 + 2000);
-      check(all_seen(4) && late_from(b16, t0), $sformatf(
-            "SCRUB_CFG = 5 in epoch 18: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
-            all_seen(4), b16, t0 + 8, forced_in(b16, t0 + 8), t0 + 1));
+      expect_late(b16, t0, "SCRUB_CFG = 5 in epoch 18");
 
       // raised to 6 while late: the pass stays late and ends within its bound
       write_expect(TB_SCRUB_CFG, 6);
       w_raise = env.tcycle;
-      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
-      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8) &&
-                forced_in(w_raise + 1, w_raise + 400) >= 90, $sformatf(
-            "late pass after SCRUB_CFG = 6: SCRUB_ACTIVE fell in %0d, late from %0d, %0d forced slots after the write",
-            fall, t0 + 1, forced_in(w_raise + 1, w_raise + 400)));
+      expect_end(t0, "late pass after SCRUB_CFG = 6");
+      check(forced_in(w_raise + 1, w_raise + 400) >= 90, $sformatf(
+            "late pass after SCRUB_CFG = 6: %0d forced slots after the write",
+            forced_in(w_raise + 1, w_raise + 400)));
 
       // 5 with no pass running starts the pass of epoch 32 with P = 5
       write_expect(TB_SCRUB_CFG, 5);
@@ -500,13 +506,8 @@ package brc_afd_sweep_tests_pkg;
       // lowered to 4 in epoch 34, the pass keeps P = 5 and is late from epoch 40, not 36
       write_expect(TB_SCRUB_CFG, 4);
       t0 = b32 + 1 + 8 * WINDOW;
-      poll_span(env.tcycle + 2, t0 + 2000);
-      check(all_seen(4) && late_from(b32, t0), $sformatf(
-            "SCRUB_CFG = 4 in epoch 34: SCRUB_ACTIVE high throughout %0b, forced slots in %0d to %0d: %0d, expected late from %0d",
-            all_seen(4), b32, t0 + 8, forced_in(b32, t0 + 8), t0 + 1));
-      poll_status(env.tcycle + 2, 4, 300, t0 + LATE_BOUND + 2000);
-      check(fall >= 0 && fall <= longint'(t0 + LATE_BOUND + 8), $sformatf(
-            "late pass of epoch 32: SCRUB_ACTIVE fell in %0d, late from %0d", fall, t0 + 1));
+      expect_late(b32, t0, "SCRUB_CFG = 4 in epoch 34");
+      expect_end(t0, "late pass of epoch 32");
 
       // with no pass running, SCRUB_CFG = 4 starts a pass at epoch 48
       pool.load = 60;
