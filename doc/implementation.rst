@@ -232,19 +232,19 @@ Results
 -------
 
 Synthesis of the full-size design at the slow corner, measured with
-``make synth`` on commit b3fa3f6, whose RTL differs from that of commit
+``make synth`` on commit 562bef1, whose RTL differs from that of commit
 074351a only in the scheduler:
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-Cells                           95,215 (95,149 standard cells)
+Cells                           95,106 (95,040 standard cells)
 Flops                           13,855
 Latches                         0
 Macros                          64 fakeram7_2048x39, 2 fakeregfile_128x64
-Area                            227,901 µm²
+Area                            227,893 µm²
 Worst setup slack, data pins    +935.6 ps
-Worst slack, reset assertion    -35,694.4 ps (reset net unbuffered)
+Worst slack, reset assertion    -35,666.1 ps (reset net unbuffered)
 =============================== ==========================================
 
 No data path has negative slack after synthesis. The worst endpoints are the
@@ -254,23 +254,23 @@ and 13,851 flops, at the class limits of a configuration bank, and on commit
 618cb9d it was +920.3 ps, at the averages of the fair-share controller.
 
 The reset assertion list holds all 63 output bits. Its worst path, to
-``desc_ready``, arrives at 37,468.4 ps against 1,774 ps required. ``rst_n``
+``desc_ready``, arrives at 37,440.1 ps against 1,774 ps required. ``rst_n``
 arrives at 780 ps, and the clear of the synchronizer takes 88.8 ps. The
 inverter that drives the synchronized reset to 8,035 clear pins without
 buffers then takes 28,185.2 ps and leaves a slew of 57,379.9 ps, on which the
-clear of the ``desc_ready`` register takes 8,214.6 ps. The last 199.8 ps, from
+clear of the ``desc_ready`` register takes 8,214.6 ps. The last 171.5 ps, from
 that register to the pin, are ordinary. The stages other than the reset net
-and the clear of the output register take 1,068.6 ps, which leaves 705.4 ps
+and the clear of the output register take 1,040.3 ps, which leaves 733.7 ps
 for a buffered reset tree and that clear.
 
 The cells of each unit, with its submodules, from the hierarchy of the
 synthesis report, on commit 7bb1193 before the LFSR and fair-share change, on
 commit 618cb9d after it, on commit 074351a with the renamed lookup signals
 and the fair-share arrival decode selected by the valid, and on commit
-b3fa3f6 with the scheduler change:
+562bef1 with the scheduler change:
 
 =========================== ======= ======= ======= =======
-Unit                        7bb1193 618cb9d 074351a b3fa3f6
+Unit                        7bb1193 618cb9d 074351a 562bef1
 =========================== ======= ======= ======= =======
 ``brc_afd_config``          35,893  31,514  31,514  31,514
 ``brc_afd_lookup``          14,730  14,772  14,977  14,867
@@ -278,7 +278,7 @@ Unit                        7bb1193 618cb9d 074351a b3fa3f6
 ``brc_afd_counters``        11,119  11,119  11,119  11,119
 ``brc_afd_fairshare``       10,549  10,843  10,785  10,785
 ``brc_afd_store``           10,067  10,067  10,067  10,067
-``brc_afd_sched``           1,901   2,086   2,086   2,127
+``brc_afd_sched``           1,901   2,086   2,086   2,018
 =========================== ======= ======= ======= =======
 
 The configuration, the lookup and the drop decision change by more than

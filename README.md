@@ -138,7 +138,7 @@ this repository's RTL, with the settings stated.
 | `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 51 s on commit 1164ed3: lint 2 s, test 152 s, elab 20 s, coverage 309 s, formal 223 s, mutants 905 s; 26 min 4 s on commit b843efb and 26 min 44 s on commit 074351a, before the checks of the known failures, mutant results and proof assertions were tightened | `.ci/run` (`make ci`) |
 | Formal proofs | pass | 15 of 15 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order and the flush and scrub visit bounds in five tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
 | Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` runs on commits 074351a and b843efb with the same results: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
-| Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack on data pins +935.6 ps; 95,215 cells, 13,855 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,901 µm²; reset assertion to the outputs -35,694.4 ps with the reset net unbuffered, reported and not checked (see the known issues) | `make synth` (commit b3fa3f6) |
+| Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack on data pins +935.6 ps; 95,106 cells, 13,855 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,893 µm²; reset assertion to the outputs -35,666.1 ps with the reset net unbuffered, reported and not checked (see the known issues) | `make synth` (commit 562bef1) |
 | Cells of the changed units after synthesis, before the LFSR and fair-share change, after it, and on the final RTL | reported | configuration 35,893, 31,514 and 31,514, drop decision 14,409, 14,531 and 14,531, fair-share controller 10,549, 10,843 and 10,785, scheduler 1,901, 2,086 and 2,086, lookup 14,730, 14,772 and 14,977 | `make synth` (commits 7bb1193, 618cb9d and 074351a) |
 | Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register accesses compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit b3fa3f6) |
 | Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit b3fa3f6) |
@@ -161,7 +161,7 @@ The controller settings written by the tests, class 0:
 | `CLS_CTRL` | 0x000545 (increase shift 5, decrease shift 4, average shift 5; each class is sampled in every eighth cycle, so the average follows the queue over 256 cycles) |
 | Weights | 0x100; weighted experiments' profiles 1 to 5 = 0x100 to 0x500 |
 
-Layout is done unit by unit, because the block's logic (95,149 standard
+Layout is done unit by unit, because the block's logic (95,040 standard
 cells) is far above 40,000 cells. Every unit is laid out at full size, since
 the table is held in macros and no unit's synthesized logic passes 40,000
 cells. The store is laid out in two partitions: the way bank
@@ -223,7 +223,7 @@ Each item is one open point and its reason.
   `rst_n` through the clear pins to the block outputs, as the interface
   specification, section Reset, requires while a partner runs, but only
   `make synth` times it, before placement and with the reset net unbuffered,
-  where its slack of -35,694.4 ps (commit b3fa3f6) says nothing about a
+  where its slack of -35,666.1 ps (commit 562bef1) says nothing about a
   buffered tree. No unit layout times a path from its `rst_n` through a
   clear pin, because OpenSTA leaves clear and preset arcs out unless
   `sta_preset_clear_arcs_enabled` is set, and the unit constraints do not
@@ -269,7 +269,7 @@ Each item is one open point and its reason.
   cells with the order of the objects in the netlist that ABC's speed script
   maps (31,514 cells now, 35,893 before). The area script would keep it
   steady but change every laid-out unit, so it is not used.
-- The design has 95,215 cells and 13,855 flops, about twice the first
+- The design has 95,106 cells and 13,855 flops, about twice the first
   estimate of 40,000 to 50,000 cells, because the configuration banks with
   their active copies, the drop decision and the counters are held in flops.
 - No gate-level simulation with back-annotated delays is run. The gate tests
