@@ -218,7 +218,9 @@ Each item is one open point and its reason.
   corner the release can reach a flop far sooner than 300 ps after the edge,
   and the removal checks of the unit layouts hold only for the assumed
   arrival. The unit constraints were kept, because changing them would void
-  the unit layouts.
+  the unit layouts. The release of `rst_n` is a false path at the top level,
+  so the exact T0 that the interface specification gives for a release with
+  the input delay of the other inputs is not checked by timing.
 - The reset assertion is not signed off. The constraints time the fall of
   `rst_n` through the clear pins to the block outputs, as the interface
   specification, section Reset, requires while a partner runs, but only
