@@ -149,8 +149,9 @@ cfg_init_req     sched     w     flop   Pulse on a write of either hash key
                                         word or the age limit
 cfg_hash_key     lookup    each  flop   Working hash key, used in S1 and S2
 cfg_age_limit    lookup    each  flop   Working age limit, used in S6
-cfg_scrub_shift  sched     each  flop   Scrub period, taken by the next
-                                        pass to start
+cfg_scrub_shift  sched     each  flop   Scrub shift, taken by the next
+                                        pass that starts with no pass
+                                        running
 cfg_cmd_req      sched     w     flop   Command request. ``cfg_cmd_kind``
                                         is the operation kind
                                         (``AFD_OPK_*``), and
@@ -818,17 +819,18 @@ not depend on a reset constant. The 16-step leap is one XOR network of the
 the leap. A read command carries zero in SIG[63:14], init set visits carry
 class 0, and empty slots carry the full stamp with kind NONE.
 
-A scrub pass keeps its own period in ``sch_scrub_shift``, which is loaded
-from ``cfg_scrub_shift`` only in the boundary cycle in which the pass starts.
-The start mask uses ``sch_scrub_shift`` while ``sch_scrub_run`` is high and
-``cfg_scrub_shift`` otherwise, because a start mask taken from the live
-register would let ``SCRUB_CFG`` writes restart every pass before it turns
-late. ``sch_scrub_epoch`` holds the epoch E_s of the pass, and
-``sch_scrub_late`` rises in the cycle after ``mtr_epoch - sch_scrub_epoch``
-(modulo 2^EPOCH_W) first reaches ``sch_scrub_quarter``, a quarter of the
-period (4 windows at a period of 4). The reset value of ``sch_scrub_shift``
-is never used, because no pass runs after reset and the first start takes
-its mask from ``cfg_scrub_shift``.
+A scrub pass keeps its own shift in ``sch_scrub_shift``.
+``sch_scrub_period`` is ``sch_scrub_shift`` while ``sch_scrub_run`` is high
+and ``cfg_scrub_shift`` otherwise. It gives the start mask, and a start
+loads it into ``sch_scrub_shift``, so a pass that replaces a running one
+keeps that pass's shift. A start mask taken from the live register would let
+``SCRUB_CFG`` writes restart every pass before it turns late.
+``sch_scrub_epoch`` holds the epoch E_s of the pass, and ``sch_scrub_late``
+rises in the cycle after ``mtr_epoch - sch_scrub_epoch`` (modulo 2^EPOCH_W)
+first reaches ``sch_scrub_quarter``, a quarter of the period (4 windows at a
+shift of 4). The reset value of ``sch_scrub_shift`` is never used, because no
+pass runs after reset and the first start takes its mask from
+``cfg_scrub_shift``.
 
 ``sch_init_start`` and ``sch_flush_busy`` are flops. An init start ends a
 running flush sweep in the cycle in which visit 0 is stamped, from the
