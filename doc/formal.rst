@@ -224,7 +224,7 @@ Harness property           Checker twin           Statement
 ``a_flush_bound``          ``a_flush_progress``   A flush visit is made within 34 cycles of the marker or
                                                   the previous visit, unless init visit 0 is stamped
 ``a_scrub_start``          ``a_scrub_start``      A scrub pass starts exactly at a boundary whose next epoch
-                                                  is a multiple of 2^q, with q the period of the running
+                                                  is a multiple of 2^q, with q the shift of the running
                                                   pass, or ``cfg_scrub_shift`` when no pass runs
 ``a_scrub_restart``        ``a_scrub_restart``    In the cycle after a start the pass runs from visit 0, is
                                                   not late and holds the next epoch as E_s
@@ -266,7 +266,7 @@ the scheduler's stamp condition.
 Scrub period
 ~~~~~~~~~~~~
 
-The harness keeps its own period and E_s for the running pass, loaded from
+The harness keeps its own shift and E_s for the running pass, loaded from
 q and the next epoch at each start that the rule of the
 interface specification gives, and the ``period`` task proves the six
 properties from ``a_scrub_start`` to ``a_scrub_late_due`` against them. The
@@ -319,8 +319,8 @@ whole-pass figure of the interface specification, because together they
 place the last visit of a late pass with ``sch_init_busy`` low by cycle
 t0 + 49,248.
 
-The proof holds at EPOCH_W = 6, where the period is 4 or 5. The argument
-above does not depend on the period, but no larger EPOCH_W was run. With the
+The proof holds at EPOCH_W = 6, where the shift is 4 or 5. The argument
+above does not depend on the shift, but no larger EPOCH_W was run. With the
 window lowered to 2^12 cycles in a copy of the harness, the induction step
 fails on ``a_scrub_ends``, because eight windows of 2^12 cycles are shorter
 than the 49,248 cycles that the lemmas allow a late pass. At 2^13 cycles it
@@ -526,7 +526,7 @@ Not covered
 * The flush sweep bound is proved between visits only. Its whole-sweep
   figure (34 x 4,096 cycles) follows from it and is not proved as such.
 * The scrub period and ``a_scrub_ends`` are proved at EPOCH_W = 6 only,
-  with periods of 4 and 5.
+  with shifts of 4 and 5.
 * The forwarding proof says nothing about the values that the S7 update
   computes. The lookup testbench and the top-level tests check them against
   the reference model.
