@@ -1799,14 +1799,15 @@ unknown.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-``make gates`` was run on commit b3fa3f6, whose RTL differs from that of
-commit 074351a only in the scheduler. Its netlist has 95,215 cells (95,149
-standard cells), 13,855 flops, 64 fakeram7_2048x39 and 2 fakeregfile_128x64.
-The case files written from the model matched the committed ones, and all
-six runs passed. The netlist run times below are those of that run, with the
-three netlist runs in parallel on an eight-core machine that other jobs
-shared. On commit 074351a, with nothing else running, the same six runs
-passed with netlist run times of 976.8, 442.4 and 1,800.5 s.
+``make gates`` was run on commit 562bef1, whose RTL is the final RTL and
+differs from that of commit 074351a only in the scheduler. Its netlist has
+95,106 cells (95,040 standard cells), 13,855 flops, 64 fakeram7_2048x39 and
+2 fakeregfile_128x64. The case files written from the model matched the
+committed ones, and all six runs passed. The netlist run times below are
+those of that run, with the three netlist runs in parallel on an eight-core
+machine that a CI run shared. On commit 074351a, with nothing else running,
+the same six runs passed with netlist run times of 976.8, 442.4 and
+1,800.5 s.
 
 ================ ============================== ============== ==========
 Run              Checked                        Same-row edges Run time
@@ -1815,9 +1816,9 @@ RTL, case        2,323 verdicts, 21 accesses    3,118          under 1 min
 RTL, X-start     control outputs, first verdict 2,816          under 1 min
 RTL, xdepth      every output, 1,000 verdicts,  2,816          under 1 min
                  32 AR reads
-Netlist, case    2,323 verdicts, 21 accesses    3,118          577.5 s
-Netlist, X-start control outputs, first verdict 2,816          282.2 s
-Netlist, xdepth  every output, 1,000 verdicts,  2,816          1,173.8 s
+Netlist, case    2,323 verdicts, 21 accesses    3,118          770.5 s
+Netlist, X-start control outputs, first verdict 2,816          341.7 s
+Netlist, xdepth  every output, 1,000 verdicts,  2,816          1,757.9 s
                  32 AR reads
 ================ ============================== ============== ==========
 

@@ -109,7 +109,7 @@ This is not a release. Every unit and the way bank meet the checks of
 known issues), so not every partition meets them. The weighted target is
 also missed with responsive sources, and timing at the block ports and of
 the reset is not signed off. `make gates` passes on the netlist of commit
-b3fa3f6. The block is therefore not called release 1.0, and the `ID`
+562bef1, whose RTL is the final RTL. The block is therefore not called release 1.0, and the `ID`
 register keeps its value.
 
 ## Measured results
@@ -140,9 +140,9 @@ this repository's RTL, with the settings stated.
 | Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` runs on commits 074351a and b843efb with the same results: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
 | Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack on data pins +935.6 ps; 95,106 cells, 13,855 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,893 µm²; reset assertion to the outputs -35,666.1 ps with the reset net unbuffered, reported and not checked (see the known issues) | `make synth` (commit 562bef1) |
 | Cells of the changed units after synthesis, before the LFSR and fair-share change, after it, and on the final RTL | reported | configuration 35,893, 31,514 and 31,514, drop decision 14,409, 14,531 and 14,531, fair-share controller 10,549, 10,843 and 10,785, scheduler 1,901, 2,086 and 2,086, lookup 14,730, 14,772 and 14,977 | `make synth` (commits 7bb1193, 618cb9d and 074351a) |
-| Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register accesses compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit b3fa3f6) |
-| Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit b3fa3f6) |
-| Netlist from unknown state, then 16,000 cycles of traffic with a queue-depth swing and an idle class | every output known | pass on the netlist and the RTL: no output unknown, 1,000 verdicts, AR of both classes read 32 times with the same values | `make gates` (commit b3fa3f6) |
+| Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register accesses compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 562bef1) |
+| Netlist from unknown state, reset, init sweep | every control output known | pass on the netlist and the RTL: control and data outputs known in every cycle, `desc_ready` first high at T0 + 4,104, first verdict fully known | `make gates` (commit 562bef1) |
+| Netlist from unknown state, then 16,000 cycles of traffic with a queue-depth swing and an idle class | every output known | pass on the netlist and the RTL: no output unknown, 1,000 verdicts, AR of both classes read 32 times with the same values | `make gates` (commit 562bef1) |
 
 The experiments run at T_w = 2^14 cycles unless stated and measure the
 admitted bytes that leave the egress queue over their measured span, which
