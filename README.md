@@ -135,9 +135,9 @@ this repository's RTL, with the settings stated.
 | Equal flows at line rate in fixed rotations of 5, 15 and 17 descriptors, 12,000 descriptors per flow | every flow within three binomial spreads of its expected admitted bytes | largest deviation 1.72, 1.75 and 1.82 spreads; the 16-bit LFSR of the earlier design gave 1.71, 4.01 and 6.80 in one run on a copy of commit 3e65a18 | `make test` (lfsr_rotation) |
 | Line and branch coverage of the RTL | 90% | 100% of 979 lines and 372 branches over the 118 runs other than the experiments, no exclusion; toggles 98.07% | `make coverage` |
 | Cover points of the verification plan | all hit | 112 of 112 | `make coverage` |
-| `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 26 min 51 s on commit 1164ed3: lint 2 s, test 152 s, elab 20 s, coverage 309 s, formal 223 s, mutants 905 s; 26 min 4 s on commit b843efb and 26 min 44 s on commit 074351a, before the checks of the known failures, mutant results and proof assertions were tightened | `.ci/run` (`make ci`) |
+| `.ci/run` from a clean clone with an empty HOME, eight cores, nothing else running | 30 minutes | 41 min 20 s on commit b852c3b: lint 2 s, test 225 s, elab 26 s, coverage 506 s, formal 342 s, mutants 1,378 s; missed (see the known issues). On an earlier machine, 26 min 51 s on commit 1164ed3 | `.ci/run` (`make ci`) |
 | Formal proofs | pass | 17 of 17 tasks: verdict FIFO at six depths (2 to 5, 8 and 32) and a cover task, scheduler credits, slots, marks, command order, the flush and scrub visit bounds, the scrub start, shift and lateness, and the end of a late scrub pass before the next start in seven tasks, store macro ownership and location rows, forwarding of the flow state between the lookup and the store with its cover task | `make formal` |
-| Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` runs on commits 074351a, b843efb and 077752d with the same results: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
+| Mutants | 30, at most two waived | 66 rows, 7 of them from the four draws over the LFSR and fair-share change (the eighth drawn row, M78, left the table with its line), run in the `.ci/run` runs on commits 074351a, b843efb, 077752d and b852c3b with the same results: 63 killed, M21 proved equivalent by the runner's eqy step, M08 and M58 waived (see the mutant table) | `make mutants` |
 | Full-size synthesis, slow corner, before placement | no negative slack at 2.604 ns | worst slack on data pins +935.6 ps; 95,106 cells, 13,855 flops, 64 fakeram7_2048x39, 2 fakeregfile_128x64, 227,893 µm²; reset assertion to the outputs -35,666.1 ps with the reset net unbuffered, reported and not checked (see the known issues) | `make synth` (commit 562bef1) |
 | Cells of the changed units after synthesis, before the LFSR and fair-share change, after it, and on the final RTL | reported | configuration 35,893, 31,514 and 31,514, drop decision 14,409, 14,531 and 14,531, fair-share controller 10,549, 10,843 and 10,785, scheduler 1,901, 2,086 and 2,086, lookup 14,730, 14,772 and 14,977 | `make synth` (commits 7bb1193, 618cb9d and 074351a) |
 | Gate-level netlist test, 7,236 cycles, 2,323 verdicts against the reference model | pass | pass on the netlist and the RTL, with 21 register accesses compared and the location-row collisions (3,118 edges) returning unknown rows in the register-file model | `make gates` (commit 562bef1) |
@@ -230,6 +230,12 @@ Each item is one open point and its reason.
   clear pin, because OpenSTA leaves clear and preset arcs out unless
   `sta_preset_clear_arcs_enabled` is set, and the unit constraints do not
   set it.
+- `make ci` took 41 min 20 s on commit b852c3b from a clean clone with
+  nothing else running, against the aim of half an hour. Every stage but
+  lint took 1.3 to 1.6 times as long as on commit 1164ed3 (26 min 51 s),
+  on a machine of the same size. The three new test runs add about 30 s
+  of simulation to the test stage, and the rest was not traced, so the
+  share of the machine in it is not known.
 - The weighted target is missed with responsive sources. With sources that
   halve their window (`exp_weighted_halving`) the largest deviation is
   22.97%, 20.56% and 10.54% on seeds 1 to 3, the weight-1 flow above its
