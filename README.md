@@ -233,9 +233,9 @@ Each item is one open point and its reason.
 - `make ci` took 41 min 20 s on commit b852c3b from a clean clone with
   nothing else running, against the aim of half an hour. Every stage but
   lint took 1.3 to 1.6 times as long as on commit 1164ed3 (26 min 51 s),
-  on a machine of the same size. The three new test runs add about 30 s
-  of simulation to the test stage, and the rest was not traced, so the
-  share of the machine in it is not known.
+  on a machine of the same size. The three new test runs take 16 s of
+  simulation in all. The rest was not traced, so the share of the machine
+  in it is not known.
 - The weighted target is missed with responsive sources. With sources that
   halve their window (`exp_weighted_halving`) the largest deviation is
   22.97%, 20.56% and 10.54% on seeds 1 to 3, the weight-1 flow above its
