@@ -16,23 +16,27 @@ set ::sta_preset_clear_arcs_enabled 0
 set timing_report $::env(REPORTS_DIR)/synth_timing.rpt
 set path_limit 200
 
-set paths [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
-  -group_path_count $path_limit -endpoint_path_count 1 -path_group core_clock]
+# one line a path, worst first, in the form scripts/synth_report.py reads
+proc brc_path_list { report group limit heading end } {
+  set paths [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
+    -group_path_count $limit -endpoint_path_count 1 -path_group $group]
+  foreach line $heading {
+    puts $report $line
+  }
+  puts $report "paths [llength $paths]"
+  puts $report ""
+  puts $report "slack startpoint endpoint"
+  foreach path $paths {
+    puts $report [format "%.1f %s %s" [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+  puts $report $end
+}
 
 set report [open $timing_report w]
-puts $report "corner WC"
-puts $report "checks setup on data pins"
-puts $report "period [get_property [get_clocks core_clock] period]"
-puts $report "paths [llength $paths]"
-puts $report ""
-puts $report "slack startpoint endpoint"
-foreach path $paths {
-  set slack [get_property $path slack]
-  set start [get_full_name [get_property $path startpoint]]
-  set end [get_full_name [get_property $path endpoint]]
-  puts $report [format "%.1f %s %s" $slack $start $end]
-}
-puts $report "end of paths"
+brc_path_list $report core_clock $path_limit [list "corner WC" "checks setup on data pins" \
+  "period [get_property [get_clocks core_clock] period]"] "end of paths"
 close $report
 
 # full detail of the worst paths for reading
@@ -43,21 +47,10 @@ report_checks -path_delay max -scenes WC -path_group core_clock \
 if { $reset_assertion } {
   set ::sta_preset_clear_arcs_enabled 1
   group_path -name reset_assertion -from [get_ports rst_n]
-  set reset_paths [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
-    -group_path_count $path_limit -endpoint_path_count 1 -path_group reset_assertion]
 
   set report [open $timing_report a]
-  puts $report ""
-  puts $report "reset assertion, reset net unbuffered"
-  puts $report "paths [llength $reset_paths]"
-  puts $report ""
-  puts $report "slack startpoint endpoint"
-  foreach path $reset_paths {
-    puts $report [format "%.1f %s %s" [get_property $path slack] \
-      [get_full_name [get_property $path startpoint]] \
-      [get_full_name [get_property $path endpoint]]]
-  }
-  puts $report "end of reset paths"
+  brc_path_list $report reset_assertion $path_limit \
+    [list "" "reset assertion, reset net unbuffered"] "end of reset paths"
   close $report
 
   report_checks -path_delay max -scenes WC -path_group reset_assertion \
